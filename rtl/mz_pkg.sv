@@ -109,6 +109,7 @@ package mz_pkg;
     logic        in_reset;
     logic        shp_swap_req;
     logic        pre_load_req;
+    logic        export_load;
     logic        export_ack;
   } pair_ctl_t;
 
@@ -120,6 +121,7 @@ package mz_pkg;
     logic tx_underrun;
     logic rx_overrun;
     logic saturation;
+    logic ack_sent;
   } pair_event_t;
 
   // Transmitter state seen by the control unit
@@ -268,6 +270,83 @@ package mz_pkg;
     beat_t data;
     bits_t bits;
   } rx_beat_t;
+
+  // Equalizer, feedback equalizer and timing loop formats
+  localparam int unsigned FFE_TAPS = 32;
+  localparam int unsigned FFE_TAP_W = 5;
+  localparam int unsigned FFE_COEF_W = 24;
+  localparam int unsigned DFE_TAPS = PRE_TAPS;
+  localparam int unsigned DFE_COEF_W = 24;
+  localparam int unsigned PRE_TAP_W = 6;
+  localparam int unsigned MU_SHIFT_W = 5;
+  localparam int unsigned LOOP_GAIN_W = 5;
+  localparam int unsigned THETA_W = 32;
+  localparam int unsigned DATA_INDEX_W = 32;
+  typedef logic signed [FFE_COEF_W-1:0] ffe_coef_t;
+  typedef logic signed [DFE_COEF_W-1:0] dfe_coef_t;
+  typedef logic [DATA_INDEX_W-1:0] data_index_t;
+
+  // Equalizer to decision unit, z(n) of symbol n
+  typedef struct packed {
+    logic valid;
+    res_t z;
+  } rx_z_t;
+
+  // Decision unit to equalizer and timing loop, slicer result of symbol n
+  typedef struct packed {
+    logic valid;
+    res_t y;
+    res_t a;
+    err_t e;
+  } tcs_dec_t;
+
+  // Control unit to equalizer, timing loop and feedback equalizer
+  typedef struct packed {
+    logic [FFE_TAP_W-1:0]   ffe_ref_tap;
+    ffe_coef_t              ffe_ref_value;
+    logic [MU_SHIFT_W-1:0]  ffe_mu_shift;
+    logic                   ffe_on;
+    logic                   snap_ffe;
+    logic [MU_SHIFT_W-1:0]  dfe_mu_shift;
+    logic                   snap_dfe;
+    logic [LOOP_GAIN_W-1:0] kp;
+    logic [LOOP_GAIN_W-1:0] ki;
+    logic                   i_en;
+  } rx_cfg_t;
+
+  // Timing loop state seen by the control unit
+  typedef struct packed {
+    logic [THETA_W-1:0] theta;
+    logic [THETA_W-1:0] integ;
+  } rx_status_t;
+
+  // Export receiver to precoder staging bank, tap index k - 1
+  typedef struct packed {
+    logic                 valid;
+    logic [PRE_TAP_W-1:0] tap;
+    pre_coef_t            coef;
+  } pre_wr_t;
+
+  // Decision unit state seen by the control unit
+  typedef struct packed {
+    logic        rx_data;
+    data_index_t rx_data_index;
+    logic        hold_far;
+    logic        far_ack;
+    logic        far_marker;
+    logic        locked;
+    logic [1:0]  deframer;
+    bits_t       far_bits;
+  } tcs_status_t;
+
+  // One-cycle events of the decision unit
+  typedef struct packed {
+    logic                   export_good;
+    logic                   export_bad;
+    logic                   rate_load;
+    logic                   growth_valid;
+    logic [PM_GROWTH_W-1:0] growth;
+  } tcs_event_t;
 
   // Coefficient access bus, control unit to the units of one pair
   localparam int unsigned COEF_INDEX_W = 10;

@@ -27,6 +27,7 @@ rtl/nlms/mz_nlms_delta.sv
 rtl/nlms/mz_nlms.sv
 rtl/rx/mz_rx_front.sv
 rtl/rx/mz_rx.sv
+rtl/tcs/mz_tcs.sv
 rtl/ctl/mz_frame_timer.sv
 rtl/ctl/mz_apb_slave.sv
 rtl/ctl/mz_regs.sv

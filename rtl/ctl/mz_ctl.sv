@@ -23,24 +23,37 @@ module mz_ctl
     output ref_pair_t                    pll_ref_pair_o,
     output logic                         pll_ref_hold_o,
     // Pairs
-    output frame_t                       frame_o,
+    output frame_t       [NUM_PAIRS-1:0] pair_frame_o,
     output pair_ctl_t    [NUM_PAIRS-1:0] pair_cfg_o,
     output adapt_cfg_t   [NUM_PAIRS-1:0] pair_adapt_cfg_o,
+    output rx_cfg_t      [NUM_PAIRS-1:0] pair_rx_cfg_o,
     output coef_req_t    [NUM_PAIRS-1:0] pair_coef_req_o,
     input  coef_rsp_t    [NUM_PAIRS-1:0] pair_tx_coef_rsp_i,
     input  coef_rsp_t    [NUM_PAIRS-1:0] pair_shp_coef_rsp_i,
     input  coef_rsp_t    [NUM_PAIRS-1:0] pair_ec_coef_rsp_i,
+    input  coef_rsp_t    [NUM_PAIRS-1:0] pair_rx_coef_rsp_i,
+    input  coef_rsp_t    [NUM_PAIRS-1:0] pair_tcs_coef_rsp_i,
     input  tx_status_t   [NUM_PAIRS-1:0] pair_tx_status_i,
     input  shp_status_t  [NUM_PAIRS-1:0] pair_shp_status_i,
     input  fifo_status_t [NUM_PAIRS-1:0] pair_fifo_status_i,
     input  pair_event_t  [NUM_PAIRS-1:0] pair_event_i,
-    input  logic         [NUM_PAIRS-1:0] pair_signal_lost_i,
-    input  data_index_t  [NUM_PAIRS-1:0] pair_rx_data_index_i,
     input  ec_count_t    [NUM_PAIRS-1:0] pair_ec_count_i,
-    input  nlms_status_t [NUM_PAIRS-1:0] pair_nlms_status_i
+    input  nlms_status_t [NUM_PAIRS-1:0] pair_nlms_status_i,
+    input  rx_status_t   [NUM_PAIRS-1:0] pair_rx_status_i,
+    input  tcs_status_t  [NUM_PAIRS-1:0] pair_tcs_status_i,
+    input  tcs_event_t   [NUM_PAIRS-1:0] pair_tcs_event_i,
+    input  rx_residual_t [NUM_PAIRS-1:0] pair_residual_i,
+    input  tcs_err_t     [NUM_PAIRS-1:0] pair_err_i
 );
 
+  // The control unit takes copy 0 of the frame, pair p copy p + 1
+  localparam int unsigned FRAME_COPIES = NUM_PAIRS + 1;
+
+  frame_t      [ FRAME_COPIES-1:0] timer_frames;
   frame_t                          timer_frame;
+  logic        [    NUM_PAIRS-1:0] pair_signal_lost;
+  data_index_t [    NUM_PAIRS-1:0] pair_rx_data_index;
+  logic                            unused_pair_inputs;
   logic        [FRAME_COUNT_W-1:0] timer_frame_count;
   reg_req_t                        apb_regs_req;
   reg_rsp_t                        regs_apb_rsp;
@@ -52,12 +65,16 @@ module mz_ctl
   coef_rsp_t   [    NUM_PAIRS-1:0] pair_coef_rsp;
   role_e                           regs_pair_role;
 
-  mz_frame_timer u_frame_timer (
+  mz_frame_timer #(
+      .COPIES(FRAME_COPIES)
+  ) u_frame_timer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .frame_o      (timer_frame),
+      .frame_o      (timer_frames),
       .frame_count_o(timer_frame_count)
   );
+
+  assign timer_frame = timer_frames[0];
 
   mz_apb_slave u_apb_slave (
       .clk_i    (clk_i),
@@ -89,7 +106,7 @@ module mz_ctl
       .pair_rsp_i        (pair_regs_rsp),
       .pair_state_i      (pair_regs_state),
       .pair_state_next_i (pair_regs_state_next),
-      .pair_signal_lost_i(pair_signal_lost_i),
+      .pair_signal_lost_i(pair_signal_lost),
       .pair_irq_i        (pair_regs_irq),
       .role_o            (regs_pair_role),
       .pll_ref_pair_o    (pll_ref_pair_o),
@@ -100,7 +117,14 @@ module mz_ctl
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : gen_pair
     // Merge the coefficient responses, idle units answer all zero
     assign pair_coef_rsp[p] = pair_tx_coef_rsp_i[p] | pair_shp_coef_rsp_i[p] |
-                              pair_ec_coef_rsp_i[p];
+                              pair_ec_coef_rsp_i[p] | pair_rx_coef_rsp_i[p] |
+                              pair_tcs_coef_rsp_i[p];
+
+    // Loss of signal waits for the sequencer
+    assign pair_signal_lost[p]   = 1'b0;
+    assign pair_rx_data_index[p] = pair_tcs_status_i[p].rx_data_index;
+    assign pair_frame_o[p]       = timer_frames[p+1];
+    assign pair_rx_cfg_o[p]      = '0;
 
     mz_pair_regs #(
         .LANES           (LANES),
@@ -121,8 +145,8 @@ module mz_ctl
         .shp_status_i   (pair_shp_status_i[p]),
         .fifo_status_i  (pair_fifo_status_i[p]),
         .event_i        (pair_event_i[p]),
-        .signal_lost_i  (pair_signal_lost_i[p]),
-        .rx_data_index_i(pair_rx_data_index_i[p]),
+        .signal_lost_i  (pair_signal_lost[p]),
+        .rx_data_index_i(pair_rx_data_index[p]),
         .ec_count_i     (pair_ec_count_i[p]),
         .nlms_status_i  (pair_nlms_status_i[p]),
         .adapt_cfg_o    (pair_adapt_cfg_o[p]),
@@ -132,6 +156,7 @@ module mz_ctl
     assign pair_regs_state[p] = pair_cfg_o[p].state;
   end
 
-  assign frame_o = timer_frame;
+  assign unused_pair_inputs = ^{pair_rx_status_i, pair_tcs_status_i, pair_tcs_event_i,
+                               pair_residual_i, pair_err_i};
 
 endmodule

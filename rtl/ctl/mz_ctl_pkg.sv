@@ -193,14 +193,10 @@ package mz_ctl_pkg;
 
   // Frame and DATA symbol counters
   localparam int unsigned FRAME_COUNT_W = 32;
-  localparam int unsigned DATA_INDEX_W = 32;
-  typedef logic [DATA_INDEX_W-1:0] data_index_t;
 
   // Coefficient windows in a pair window
   localparam int unsigned COEF_SPACES = 8;
   typedef logic [COEF_SPACES-1:0] space_mask_t;
-  localparam int unsigned DFE_TAPS = PRE_TAPS;
-  localparam int unsigned FFE_TAPS = 32;
 
   function automatic offset_t coef_base(coef_space_e space);
     case (space)

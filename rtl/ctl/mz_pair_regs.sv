@@ -136,7 +136,7 @@ module mz_pair_regs
 
   assign offset = req_i.offset;
   assign boundary = frame_i.last;
-  assign unused_slot = ^frame_i.slot;
+  assign unused_slot = ^{frame_i.slot, event_i.ack_sent};
 
   // Split the window, registers below the first coefficient window
   assign coef_sel = (offset >= coef_base(CS_PRE_STAGE));
@@ -567,6 +567,7 @@ module mz_pair_regs
   assign cfg_o.shp_swap_req = cmd[CMD_SHP_SWAP];
   assign cfg_o.pre_load_req = cmd[CMD_PRE_LOAD];
   // The sequencer is not built, so no export frame is acknowledged
+  assign cfg_o.export_load  = 1'b0;
   assign cfg_o.export_ack   = 1'b0;
 
   assign state_next_o       = state_d;

@@ -662,6 +662,7 @@ module mz_ec
     ctl_cfg_i.rx_bits,
     ctl_cfg_i.shp_swap_req,
     ctl_cfg_i.pre_load_req,
+    ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
     cfg_i.freeze,
     cfg_i.guard,

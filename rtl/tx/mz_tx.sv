@@ -14,6 +14,9 @@ module mz_tx
     output tx_sym_t    sym_o,
     output tx_status_t status_o,
     output logic       underrun_o,
+    output logic       ack_sent_o,
+    input  pre_wr_t    pre_wr_i,
+    input  pre_coef_t [PRE_TAPS-1:0] dfe_export_i,
     input  coef_req_t  coef_req_i,
     output coef_rsp_t  coef_rsp_o
 );
@@ -57,7 +60,11 @@ module mz_tx
   logic                         unused_ctl;
 
   // Leave the receive rate and shaper swap to their own units
-  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req};
+  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req, ctl_cfg_i.export_load,
+                        pre_wr_i, dfe_export_i};
+
+  // Report no acknowledged export frame until the sequencer uses it
+  assign ack_sent_o = 1'b0;
 
   assign clear    = ctl_cfg_i.in_reset;
   assign boundary = frame_i.last;

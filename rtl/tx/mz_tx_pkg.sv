@@ -26,7 +26,6 @@ package mz_tx_pkg;
 
   localparam int unsigned EXPORT_COUNT_W = 10;
   localparam int unsigned MARKER_COUNT_W = 8;
-  localparam int unsigned DATA_INDEX_W = 32;
   localparam int unsigned PRE_INDEX_W = $clog2(mz_pkg::PRE_TAPS);
 
 endpackage
