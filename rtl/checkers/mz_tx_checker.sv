@@ -17,8 +17,8 @@ module mz_tx_checker
     input coef_rsp_t  coef_rsp_o
 );
 
-  localparam logic [COEF_INDEX_W-1:0] TapCount = COEF_INDEX_W'(PRE_TAPS);
-  localparam int unsigned SignW = DATA_W - PRE_COEF_W + 1;
+  localparam logic [COEF_INDEX_W-1:0] TAP_COUNT = COEF_INDEX_W'(PRE_TAPS);
+  localparam int unsigned SIGN_W = DATA_W - PRE_COEF_W + 1;
 
   logic in_reset;
   logic accept;
@@ -193,11 +193,11 @@ module mz_tx_checker
 
   a_coef_sign :
   assert property (coef_rsp_o.done && !coef_rsp_o.err |->
-      (coef_rsp_o.rdata[DATA_W-1-:SignW] == '0) || (coef_rsp_o.rdata[DATA_W-1-:SignW] == '1))
+      (coef_rsp_o.rdata[DATA_W-1-:SIGN_W] == '0) || (coef_rsp_o.rdata[DATA_W-1-:SIGN_W] == '1))
   else $error("read data not sign-extended");
 
   a_coef_range :
-  assert property (req_ours && coef_req_i.index >= TapCount |-> coef_rsp_o.err)
+  assert property (req_ours && coef_req_i.index >= TAP_COUNT |-> coef_rsp_o.err)
   else $error("index past tap 64 accepted");
 
   a_coef_active_ro :

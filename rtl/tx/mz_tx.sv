@@ -3,22 +3,22 @@ module mz_tx
   import mz_pkg::*;
   import mz_tx_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  frame_t     frame_i,
-    input  pair_ctl_t  ctl_cfg_i,
-    input  logic       payload_valid_i,
-    input  beat_t      payload_data_i,
-    output logic       payload_ready_o,
-    output bits_t      payload_bits_o,
-    output tx_sym_t    sym_o,
-    output tx_status_t status_o,
-    output logic       underrun_o,
-    output logic       ack_sent_o,
-    input  pre_wr_t    pre_wr_i,
-    input  pre_coef_t [PRE_TAPS-1:0] dfe_export_i,
-    input  coef_req_t  coef_req_i,
-    output coef_rsp_t  coef_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  frame_t                    frame_i,
+    input  pair_ctl_t                 ctl_cfg_i,
+    input  logic                      payload_valid_i,
+    input  beat_t                     payload_data_i,
+    output logic                      payload_ready_o,
+    output bits_t                     payload_bits_o,
+    output tx_sym_t                   sym_o,
+    output tx_status_t                status_o,
+    output logic                      underrun_o,
+    output logic                      ack_sent_o,
+    input  pre_wr_t                   pre_wr_i,
+    input  pre_coef_t  [PRE_TAPS-1:0] dfe_export_i,
+    input  coef_req_t                 coef_req_i,
+    output coef_rsp_t                 coef_rsp_o
 );
 
   logic                         clear;
@@ -66,7 +66,7 @@ module mz_tx
   // Report no acknowledged export frame until the sequencer uses it
   assign ack_sent_o = 1'b0;
 
-  assign clear    = ctl_cfg_i.in_reset;
+  assign clear = ctl_cfg_i.in_reset;
   assign boundary = frame_i.last;
   assign map_slot = (frame_i.slot == TX_MAP_SLOT);
 

@@ -9,7 +9,7 @@ module mz_tx_mapper
     output sym_t               level_o
 );
 
-  localparam logic [SYM_W-1:0] SignFlip = {1'b1, {(SYM_W - 1) {1'b0}}};
+  localparam logic [SYM_W-1:0] SIGN_FLIP = {1'b1, {(SYM_W - 1) {1'b0}}};
 
   logic [SYM_W-1:0] point;
 
@@ -24,6 +24,6 @@ module mz_tx_mapper
   end
 
   // Subtract M * 2^(10-b), which is always 2^11
-  assign level_o = sym_t'(point ^ SignFlip);
+  assign level_o = sym_t'(point ^ SIGN_FLIP);
 
 endmodule

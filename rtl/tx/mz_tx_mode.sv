@@ -14,7 +14,7 @@ module mz_tx_mode
     output logic        [DATA_INDEX_W-1:0] data_index_o
 );
 
-  localparam logic [MARKER_COUNT_W-1:0] MarkerDone = MARKER_COUNT_W'(MARKER_BITS);
+  localparam logic [MARKER_COUNT_W-1:0] MARKER_DONE = MARKER_COUNT_W'(MARKER_BITS);
 
   tx_kind_e                      kind;
   logic                          marker_done;
@@ -24,7 +24,7 @@ module mz_tx_mode
   logic     [  DATA_INDEX_W-1:0] data_index_q;
   logic     [  DATA_INDEX_W-1:0] data_index_d;
 
-  assign marker_done = (marker_count_q == MarkerDone);
+  assign marker_done = (marker_count_q == MARKER_DONE);
 
   // Choose the symbol from the state of this frame
   always_comb begin

@@ -23,60 +23,60 @@ module mz_tx_precoder
 );
 
   // Two lanes cover taps 1 to 32 and 33 to 64 over slots 0 to 31
-  localparam int unsigned Lanes = 2;
-  localparam int unsigned LaneW = $clog2(Lanes);
-  localparam int unsigned StepW = PRE_INDEX_W - LaneW;
-  localparam slot_t ProductLastSlot = slot_t'(PRE_TAPS / Lanes - 1);
-  localparam slot_t ProductFirstSlot = slot_t'(0);
+  localparam int unsigned LANES = 2;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned STEP_W = PRE_INDEX_W - LANE_W;
+  localparam slot_t PRODUCT_LAST_SLOT = slot_t'(PRE_TAPS / LANES - 1);
+  localparam slot_t PRODUCT_FIRST_SLOT = slot_t'(0);
 
   // Split x into a signed high half and an unsigned low half
-  localparam int unsigned LowW = SYM_W / 2;
-  localparam int unsigned HighW = SYM_W - LowW;
-  localparam int unsigned LowProductW = PRE_COEF_W + LowW + 1;
-  localparam int unsigned HighProductW = PRE_COEF_W + HighW;
-  localparam int unsigned ProductW = PRE_COEF_W + SYM_W;
-  localparam int unsigned AccW = ProductW + $clog2(PRE_TAPS);
-  localparam int unsigned SumW = AccW + 1;
+  localparam int unsigned LOW_W = SYM_W / 2;
+  localparam int unsigned HIGH_W = SYM_W - LOW_W;
+  localparam int unsigned LOW_PRODUCT_W = PRE_COEF_W + LOW_W + 1;
+  localparam int unsigned HIGH_PRODUCT_W = PRE_COEF_W + HIGH_W;
+  localparam int unsigned PRODUCT_W = PRE_COEF_W + SYM_W;
+  localparam int unsigned ACC_W = PRODUCT_W + $clog2(PRE_TAPS);
+  localparam int unsigned SUM_W = ACC_W + 1;
 
-  typedef logic signed [LowProductW-1:0] low_product_t;
-  typedef logic signed [HighProductW-1:0] high_product_t;
-  typedef logic signed [ProductW-1:0] product_t;
-  typedef logic signed [AccW-1:0] acc_t;
-  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
+  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
-  localparam sum_t RoundHalf = sum_t'(1) <<< (PRE_FRAC - 1);
+  localparam sum_t ROUND_HALF = sum_t'(1) <<< (PRE_FRAC - 1);
 
-  pre_coef_t                 stage_q        [PRE_TAPS];
-  pre_coef_t                 stage_d        [PRE_TAPS];
-  pre_coef_t                 active_q       [PRE_TAPS];
-  sym_t                      line_q         [PRE_TAPS];
-  logic                      load;
-  logic                      pending_q;
-  logic                      pending_en;
+  pre_coef_t                  stage_q        [PRE_TAPS];
+  pre_coef_t                  stage_d        [PRE_TAPS];
+  pre_coef_t                  active_q       [PRE_TAPS];
+  sym_t                       line_q         [PRE_TAPS];
+  logic                       load;
+  logic                       pending_q;
+  logic                       pending_en;
 
-  logic          [StepW-1:0] step;
-  logic                      product_slot;
-  low_product_t              mul_add_low_s1 [   Lanes];
-  high_product_t             mul_add_high_s1[   Lanes];
-  logic                      mul_valid_s1;
-  logic                      mul_first_s1;
-  logic                      mul_last_s1;
-  product_t                  mul_acc_prod_s2[   Lanes];
-  logic                      mul_valid_s2;
-  logic                      mul_first_s2;
-  logic                      mul_last_s2;
-  acc_t                      acc_q;
-  acc_t                      acc_base;
-  logic                      acc_done_s3;
+  logic          [STEP_W-1:0] step;
+  logic                       product_slot;
+  low_product_t               mul_add_low_s1 [   LANES];
+  high_product_t              mul_add_high_s1[   LANES];
+  logic                       mul_valid_s1;
+  logic                       mul_first_s1;
+  logic                       mul_last_s1;
+  product_t                   mul_acc_prod_s2[   LANES];
+  logic                       mul_valid_s2;
+  logic                       mul_first_s2;
+  logic                       mul_last_s2;
+  acc_t                       acc_q;
+  acc_t                       acc_base;
+  logic                       acc_done_s3;
 
-  sym_t                      level_q;
-  sum_t                      target;
-  sum_t                      sum;
+  sym_t                       level_q;
+  sum_t                       target;
+  sum_t                       sum;
   // The modulo wrap keeps only the low bits of the rounded sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  sum_t                      rounded;
+  sum_t                       rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  sym_t                      sym_q;
+  sym_t                       sym_q;
 
   // Apply a staging write, which a same-cycle load also copies
   always_comb begin
@@ -139,8 +139,8 @@ module mz_tx_precoder
   assign active_rdata_o = active_q[coef_index_i];
 
   // Form partial products (multiply stage 1)
-  assign step = frame_i.slot[StepW-1:0];
-  assign product_slot = run_i && (frame_i.slot <= ProductLastSlot);
+  assign step = frame_i.slot[STEP_W-1:0];
+  assign product_slot = run_i && (frame_i.slot <= PRODUCT_LAST_SLOT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,17 +153,17 @@ module mz_tx_precoder
       mul_last_s1  <= 1'b0;
     end else begin
       mul_valid_s1 <= product_slot;
-      mul_first_s1 <= product_slot && (frame_i.slot == ProductFirstSlot);
-      mul_last_s1  <= product_slot && (frame_i.slot == ProductLastSlot);
+      mul_first_s1 <= product_slot && (frame_i.slot == PRODUCT_FIRST_SLOT);
+      mul_last_s1  <= product_slot && (frame_i.slot == PRODUCT_LAST_SLOT);
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic      [PRE_INDEX_W-1:0] index;
     pre_coef_t                   coef;
     sym_t                        x;
 
-    assign index = {LaneW'(lane), step};
+    assign index = {LANE_W'(lane), step};
     assign coef  = active_q[index];
     assign x     = line_q[index];
 
@@ -175,8 +175,10 @@ module mz_tx_precoder
         mul_add_low_s1[lane]  <= '0;
         mul_add_high_s1[lane] <= '0;
       end else if (product_slot) begin
-        mul_add_low_s1[lane] <= low_product_t'(coef) * low_product_t'($signed({1'b0, x[LowW-1:0]}));
-        mul_add_high_s1[lane] <= high_product_t'(coef) * high_product_t'($signed(x[SYM_W-1:LowW]));
+        mul_add_low_s1[lane] <= low_product_t'(coef) * low_product_t'($signed(
+            {1'b0, x[LOW_W-1:0]}
+        ));
+        mul_add_high_s1[lane] <= high_product_t'(coef) * high_product_t'($signed(x[SYM_W-1:LOW_W]));
       end
     end
 
@@ -187,7 +189,7 @@ module mz_tx_precoder
       end else if (clear_i) begin
         mul_acc_prod_s2[lane] <= '0;
       end else if (mul_valid_s1) begin
-        mul_acc_prod_s2[lane] <= (product_t'(mul_add_high_s1[lane]) <<< LowW) +
+        mul_acc_prod_s2[lane] <= (product_t'(mul_add_high_s1[lane]) <<< LOW_W) +
             product_t'(mul_add_low_s1[lane]);
       end
     end
@@ -246,7 +248,7 @@ module mz_tx_precoder
   // Subtract, round and wrap to Q0.11
   assign target  = sum_t'(level_q) <<< PRE_FRAC;
   assign sum     = target - sum_t'(acc_q);
-  assign rounded = (sum + RoundHalf) >>> PRE_FRAC;
+  assign rounded = (sum + ROUND_HALF) >>> PRE_FRAC;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

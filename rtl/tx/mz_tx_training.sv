@@ -19,19 +19,19 @@ module mz_tx_training
     output sym_t                        sym_o
 );
 
-  localparam int unsigned SyncIndexW = $clog2(EXPORT_SYNC_BITS);
-  localparam int unsigned HeaderIndexW = $clog2(EXPORT_HDR_BITS);
-  localparam int unsigned CoefBitW = $clog2(PRE_COEF_W);
-  localparam int unsigned HeaderPadW = EXPORT_HDR_BITS - BITS_W - 1;
+  localparam int unsigned SYNC_INDEX_W = $clog2(EXPORT_SYNC_BITS);
+  localparam int unsigned HEADER_INDEX_W = $clog2(EXPORT_HDR_BITS);
+  localparam int unsigned COEF_BIT_W = $clog2(PRE_COEF_W);
+  localparam int unsigned HEADER_PAD_W = EXPORT_HDR_BITS - BITS_W - 1;
 
-  localparam logic [EXPORT_COUNT_W-1:0] SyncLast = EXPORT_COUNT_W'(EXPORT_SYNC_BITS - 1);
-  localparam logic [EXPORT_COUNT_W-1:0] HeaderLast = EXPORT_COUNT_W'(EXPORT_HDR_BITS - 1);
-  localparam logic [EXPORT_COUNT_W-1:0] CoefLast = EXPORT_COUNT_W'(EXPORT_COEF_BITS - 1);
-  localparam logic [EXPORT_COUNT_W-1:0] CrcLast = EXPORT_COUNT_W'(EXPORT_CRC_BITS - 1);
+  localparam logic [EXPORT_COUNT_W-1:0] SYNC_LAST = EXPORT_COUNT_W'(EXPORT_SYNC_BITS - 1);
+  localparam logic [EXPORT_COUNT_W-1:0] HEADER_LAST = EXPORT_COUNT_W'(EXPORT_HDR_BITS - 1);
+  localparam logic [EXPORT_COUNT_W-1:0] COEF_LAST = EXPORT_COUNT_W'(EXPORT_COEF_BITS - 1);
+  localparam logic [EXPORT_COUNT_W-1:0] CRC_LAST = EXPORT_COUNT_W'(EXPORT_CRC_BITS - 1);
 
-  localparam logic [SyncIndexW-1:0] SyncTop = SyncIndexW'(EXPORT_SYNC_BITS - 1);
-  localparam logic [HeaderIndexW-1:0] HeaderTop = HeaderIndexW'(EXPORT_HDR_BITS - 1);
-  localparam logic [CoefBitW-1:0] CoefTop = CoefBitW'(PRE_COEF_W - 1);
+  localparam logic [SYNC_INDEX_W-1:0] SYNC_TOP = SYNC_INDEX_W'(EXPORT_SYNC_BITS - 1);
+  localparam logic [HEADER_INDEX_W-1:0] HEADER_TOP = HEADER_INDEX_W'(EXPORT_HDR_BITS - 1);
+  localparam logic [COEF_BIT_W-1:0] COEF_TOP = COEF_BIT_W'(PRE_COEF_W - 1);
 
   export_field_e                       field_q;
   export_field_e                       field_cur;
@@ -67,16 +67,16 @@ module mz_tx_training
   assign first_sync = (field_cur == FIELD_SYNC) && (count_cur == '0);
 
   assign export_open_o = (field_q != FIELD_SYNC) || (count_q != '0);
-  assign export_tap_o = count_cur[CoefBitW+:PRE_INDEX_W];
+  assign export_tap_o = count_cur[COEF_BIT_W+:PRE_INDEX_W];
 
   // Pick the export bit
   assign coef_bits = $unsigned(export_word_i);
 
   always_comb begin
     case (field_cur)
-      FIELD_SYNC:   export_bit = EXPORT_SYNC[SyncTop-count_cur[SyncIndexW-1:0]];
-      FIELD_HEADER: export_bit = header_q[HeaderTop-count_cur[HeaderIndexW-1:0]];
-      FIELD_COEF:   export_bit = coef_bits[CoefTop-count_cur[CoefBitW-1:0]];
+      FIELD_SYNC:   export_bit = EXPORT_SYNC[SYNC_TOP-count_cur[SYNC_INDEX_W-1:0]];
+      FIELD_HEADER: export_bit = header_q[HEADER_TOP-count_cur[HEADER_INDEX_W-1:0]];
+      FIELD_COEF:   export_bit = coef_bits[COEF_TOP-count_cur[COEF_BIT_W-1:0]];
       FIELD_CRC:    export_bit = crc_q[EXPORT_CRC_BITS-1];
       default:      export_bit = 1'b0;
     endcase
@@ -115,11 +115,11 @@ module mz_tx_training
   // Step to the next frame position
   always_comb begin
     case (field_cur)
-      FIELD_SYNC:   field_end = SyncLast;
-      FIELD_HEADER: field_end = HeaderLast;
-      FIELD_COEF:   field_end = CoefLast;
-      FIELD_CRC:    field_end = CrcLast;
-      default:      field_end = CrcLast;
+      FIELD_SYNC:   field_end = SYNC_LAST;
+      FIELD_HEADER: field_end = HEADER_LAST;
+      FIELD_COEF:   field_end = COEF_LAST;
+      FIELD_CRC:    field_end = CRC_LAST;
+      default:      field_end = CRC_LAST;
     endcase
   end
 
@@ -157,7 +157,7 @@ module mz_tx_training
 
   // Capture the header with the first sync bit
   assign header_en = map_slot_i && (kind_i == KIND_EXPORT) && first_sync;
-  assign header_d  = {tx_bits_i, export_ack_i, HeaderPadW'(0)};
+  assign header_d  = {tx_bits_i, export_ack_i, HEADER_PAD_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
