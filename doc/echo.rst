@@ -208,15 +208,16 @@ Row t is read in slot t of every frame. Its pipeline is:
 Step                                                 Slot
 ==================================================== ==========
 Read address                                         t
-Macro output registered                              t + 1
+Clearing, shift and operand choice, registered       t + 1
 Filter and update multiplies, two stages             t + 2, t + 3
 Accumulation, update addition and saturation         t + 4
 Write-back                                           t + 5
 ==================================================== ==========
 
-Rows 43 to 47 are written in slots 0 to 4 of the next frame. A slot never
-reads and writes the same row. The chain from the samples of frame n to the
-deltas of pass n + 1 is below. Slots from 48 on are in frame n + 1 (slot 49
+Every multiply starts at the operand registers of its lane, which take the
+row from the macro output. Rows 43 to 47 are written in slots 0 to 4 of the
+next frame. A slot never reads and writes the same row. The chain from the
+samples of frame n to the deltas of pass n + 1 is below. Slots from 48 on are in frame n + 1 (slot 49
 is slot 1 of frame n + 1). An event listed in slot s has its result from
 slot s + 1.
 

@@ -18,8 +18,7 @@ module mz_ec_schedule_props
     input logic                row_valid_s4,
     input logic                pass_clear_q,
     input logic                pass_update_q,
-    input delta_t              delta0_q,
-    input delta_t              delta1_q,
+    input delta_t              lane_delta,
     input logic          [3:0] level_en,
     input logic                round_en,
     input logic                pass_done
@@ -94,10 +93,8 @@ module mz_ec_schedule_props
   slot_t  past_slot_q;
   logic   past_last_q;
   logic   past_in_reset_q;
-  logic   past_load0_q;
-  logic   past_load1_q;
-  delta_t past_delta0_q;
-  delta_t past_delta1_q;
+  delta_t ref_delta0_q;
+  delta_t ref_delta1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,19 +102,11 @@ module mz_ec_schedule_props
       past_slot_q     <= '0;
       past_last_q     <= 1'b0;
       past_in_reset_q <= 1'b0;
-      past_load0_q    <= 1'b0;
-      past_load1_q    <= 1'b0;
-      past_delta0_q   <= '0;
-      past_delta1_q   <= '0;
     end else begin
       past_valid_q    <= 1'b1;
       past_slot_q     <= slot;
       past_last_q     <= frame_i.last;
       past_in_reset_q <= in_reset;
-      past_load0_q    <= step_i.load0;
-      past_load1_q    <= step_i.load1;
-      past_delta0_q   <= delta0_q;
-      past_delta1_q   <= delta1_q;
     end
   end
 
@@ -171,17 +160,24 @@ module mz_ec_schedule_props
   a_delta1_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !step_i.load1 || slot == DELTA1_SLOT);
 
-  a_delta_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(past_valid_q && past_in_reset_q) || (delta0_q == '0 && delta1_q == '0));
+  // The lane multiplies by the delta of its row's half, as loaded into the
+  // two delta registers of the specification
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_delta0_q <= '0;
+      ref_delta1_q <= '0;
+    end else if (in_reset) begin
+      ref_delta0_q <= '0;
+      ref_delta1_q <= '0;
+    end else begin
+      if (step_i.load0) ref_delta0_q <= step_i.delta;
+      if (step_i.load1) ref_delta1_q <= step_i.delta;
+    end
+  end
 
-  a_delta0_held :
+  a_lane_delta :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !past_valid_q || past_load0_q || past_in_reset_q || delta0_q == past_delta0_q);
-
-  a_delta1_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !past_valid_q || past_load1_q || past_in_reset_q || delta1_q == past_delta1_q);
+                   !row_valid_s1 || lane_delta == (row_phase_s1 ? ref_delta1_q : ref_delta0_q));
 
   a_delta0_use_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -34,8 +34,7 @@ bind mz_ec mz_ec_schedule_props u_schedule_props (
     .row_valid_s4 (row_valid_s4),
     .pass_clear_q (pass_clear_q),
     .pass_update_q(pass_update_q),
-    .delta0_q     (delta0_q),
-    .delta1_q     (delta1_q),
+    .lane_delta   (lane_delta_q[0]),
     .level_en     (level_en),
     .round_en     (round_en),
     .pass_done    (pass_done)

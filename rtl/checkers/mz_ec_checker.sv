@@ -4,33 +4,34 @@ module mz_ec_checker
 #(
     parameter int unsigned LANES = 16
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input frame_t              frame_i,
-    input pair_ctl_t           ctl_cfg_i,
-    input tx_sym_t             sym_i,
-    input nlms_ec_step_t       step_i,
-    input ec_echo_t            echo_o,
-    input ec_count_t           count_o,
-    input coef_req_t           coef_req_i,
-    input coef_rsp_t           coef_rsp_o,
-    input logic                ram_rd_en,
-    input slot_t               ram_rd_addr,
-    input logic                ram_wr_en,
-    input slot_t               ram_wr_addr,
-    input logic                row_valid_s4,
-    input logic                pass_clear_q,
-    input logic                pass_update_q,
-    input delta_t              delta0_q,
-    input delta_t              delta1_q,
-    input logic          [3:0] level_en,
-    input logic                round_en,
-    input logic                pass_done
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input frame_t                    frame_i,
+    input pair_ctl_t                 ctl_cfg_i,
+    input tx_sym_t                   sym_i,
+    input nlms_ec_step_t             step_i,
+    input ec_echo_t                  echo_o,
+    input ec_count_t                 count_o,
+    input coef_req_t                 coef_req_i,
+    input coef_rsp_t                 coef_rsp_o,
+    input logic                      ram_rd_en,
+    input slot_t                     ram_rd_addr,
+    input logic                      ram_wr_en,
+    input slot_t                     ram_wr_addr,
+    input logic                      row_valid_s4,
+    input logic                      pass_clear_q,
+    input logic                      pass_update_q,
+    input logic                      row_valid_s1,
+    input delta_t        [LANES-1:0] lane_delta_q,
+    input logic          [      3:0] level_en,
+    input logic                      round_en,
+    input logic                      pass_done
 );
 
   localparam int unsigned PASS_PRODUCTS = EC_ROWS * LANES;
   localparam int unsigned REDUCE_LEVELS = 4;
   localparam slot_t WRITE_DELAY = slot_t'(5);
+  localparam slot_t MULT_DELAY = slot_t'(2);
   localparam slot_t DELTA0_SLOT = slot_t'(1);
   localparam slot_t DELTA1_SLOT = slot_t'(25);
   localparam slot_t ECHO0_SLOT = slot_t'(33);
@@ -81,7 +82,7 @@ module mz_ec_checker
   assign in_reset = ctl_cfg_i.in_reset;
   assign slot = frame_i.slot;
   assign ec_req = coef_req_i.valid & (coef_req_i.space == CS_EC);
-  assign unused_inputs = ^{sym_i, step_i.delta, step_i.update, step_i.decision, echo_o.echo,
+  assign unused_inputs = ^{sym_i, step_i.update, step_i.decision, echo_o.echo,
                            coef_req_i.wdata, ctl_cfg_i.state, ctl_cfg_i.role, ctl_cfg_i.tx_bits,
                            ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req, ctl_cfg_i.pre_load_req,
                            ctl_cfg_i.export_ack};
@@ -207,15 +208,35 @@ module mz_ec_checker
   a_acc_sat_bound :
   assert property (count_o.valid |-> count_o.acc_sat <= 2'd2);
 
-  // Check the step inputs and their registers
-  a_delta_reset :
-  assert property (in_reset |=> delta0_q == '0 && delta1_q == '0);
+  // Keep the two delta registers of the specification
+  delta_t ref_delta0_q;
+  delta_t ref_delta1_q;
 
-  a_delta0_held :
-  assert property (!step_i.load0 && !in_reset |=> $stable(delta0_q));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_delta0_q <= '0;
+      ref_delta1_q <= '0;
+    end else if (in_reset) begin
+      ref_delta0_q <= '0;
+      ref_delta1_q <= '0;
+    end else begin
+      if (step_i.load0) ref_delta0_q <= step_i.delta;
+      if (step_i.load1) ref_delta1_q <= step_i.delta;
+    end
+  end
 
-  a_delta1_held :
-  assert property (!step_i.load1 && !in_reset |=> $stable(delta1_q));
+  // Check that every lane multiplies by the delta of its row's half. Row t
+  // starts its multiplies in slot t + 2.
+  slot_t  mult_row;
+  delta_t mult_delta;
+
+  assign mult_row   = slot_before(slot, MULT_DELAY);
+  assign mult_delta = (mult_row >= slot_t'(EC_ROWS_PER_PHASE)) ? ref_delta1_q : ref_delta0_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_delta
+    a_lane_delta :
+    assert property (row_valid_s1 |-> lane_delta_q[lane] == mult_delta);
+  end
 
   // Check the coefficient bus
   wait_t wait_q;

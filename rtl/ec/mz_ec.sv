@@ -71,13 +71,34 @@ module mz_ec
   assign in_reset = ctl_cfg_i.in_reset;
   assign slot     = frame_i.slot;
 
+  // Slot before a given one. The early decodes rely on the timer stepping by
+  // one and wrapping from 47 to 0.
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  // Decode the pass strobes one slot ahead
+  logic pass_start_q;
+  logic pass_flags_q;
+
+  // The timer leaves reset in slot 0, so the slot-0 strobe resets high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_start_q <= 1'b1;
+      pass_flags_q <= 1'b0;
+    end else begin
+      pass_start_q <= (slot == slot_ahead(PASS_START_SLOT));
+      pass_flags_q <= (slot == slot_ahead(DELTA0_LOAD_SLOT));
+    end
+  end
+
   // Mark the clearing pass, which starts with the pair in reset
   logic pass_start;
   logic pass_clear_q;
   logic pass_clear_now;
   logic pass_hold_q;
 
-  assign pass_start = (slot == PASS_START_SLOT);
+  assign pass_start = pass_start_q;
   assign pass_clear_now = pass_start ? in_reset : pass_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,7 +116,7 @@ module mz_ec
   logic pass_update_q;
   logic pass_decision_q;
 
-  assign pass_flags_en = (slot == DELTA0_LOAD_SLOT);
+  assign pass_flags_en = pass_flags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,28 +128,21 @@ module mz_ec
     end
   end
 
-  // Load the delta registers, cleared in reset
-  delta_t delta0_q;
-  delta_t delta1_q;
-  logic   delta0_en;
-  logic   delta1_en;
+  // Load the delta of each lane, cleared in reset. The phase-0 delta is
+  // loaded at the end of slot 1 and the phase-1 delta at the end of slot 25,
+  // just before the first multiply of their halves, so one register per lane
+  // always holds the delta of the half being multiplied. A copy per lane keeps
+  // the fan-out off the multipliers.
+  (* keep *) delta_t [LANES-1:0] lane_delta_q;
+  logic delta_en;
 
-  assign delta0_en = in_reset | step_i.load0;
-  assign delta1_en = in_reset | step_i.load1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delta0_q <= '0;
-    end else if (delta0_en) begin
-      delta0_q <= in_reset ? '0 : step_i.delta;
-    end
-  end
+  assign delta_en = in_reset | step_i.load0 | step_i.load1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta1_q <= '0;
-    end else if (delta1_en) begin
-      delta1_q <= in_reset ? '0 : step_i.delta;
+      lane_delta_q <= '0;
+    end else if (delta_en) begin
+      lane_delta_q <= {LANES{in_reset ? '0 : step_i.delta}};
     end
   end
 
@@ -241,66 +255,63 @@ module mz_ec
     end
   end
 
-  // Copy the stage-1 row controls for each lane. The copies are kept apart
+  // Copy the stage-0 row controls for each lane. The copies are kept apart
   // in synthesis, because one register driving the operand choice of every
-  // lane costs a buffer tree in front of the first multiply stage.
+  // lane costs a buffer tree behind the macro output.
   typedef struct packed {
     logic phase;
     logic first;
     logic clear;
   } lane_ctl_t;
 
-  lane_ctl_t row_lane_ctl_s0;
-  (* keep *) lane_ctl_t [LANES-1:0] lane_row_ctl_s1;
+  lane_ctl_t row_lane_ctl_d;
+  (* keep *) lane_ctl_t [LANES-1:0] lane_row_ctl_s0;
 
-  assign row_lane_ctl_s0 = '{
-          phase: row_ctl_s0.phase,
-          first: row_ctl_s0.first,
-          clear: row_ctl_s0.clear
+  assign row_lane_ctl_d = '{
+          phase: row_ctl_s0_d.phase,
+          first: row_ctl_s0_d.first,
+          clear: row_ctl_s0_d.clear
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_row_ctl_s1 <= '0;
+      lane_row_ctl_s0 <= '0;
     end else begin
-      lane_row_ctl_s1 <= {LANES{row_lane_ctl_s0}};
+      lane_row_ctl_s0 <= {LANES{row_lane_ctl_d}};
     end
   end
 
-  // Register the macro output with nothing in front
-  row_t rd_row_s1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_row_s1 <= '0;
-    end else begin
-      rd_row_s1 <= ram_rd_data;
-    end
-  end
-
-  // Split the row and zero it in the clearing pass
-  coef_t [LANES-1:0] rd_coef_s2;
-  coef_t [LANES-1:0] row_coef_s2;
-  sym_t  [LANES-1:0] row_x_s2;
-  xf_t   [LANES-1:0] row_xf_s2;
-  logic  [LANES-1:0] row_keep_s2;
+  // Split the row at the macro output and zero it in the clearing pass. The
+  // macro output feeds only this selection and the operand registers, which
+  // fits the slot after its access time.
+  coef_t [LANES-1:0] rd_coef_s1;
+  coef_t [LANES-1:0] row_coef_s1;
+  sym_t  [LANES-1:0] row_x_s1;
+  xf_t   [LANES-1:0] row_xf_s1;
+  logic  [LANES-1:0] row_keep_s1;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_field
     localparam int unsigned BASE = FIELD_W * lane;
 
-    assign row_keep_s2[lane] = ~lane_row_ctl_s1[lane].clear;
-    assign rd_coef_s2[lane] = coef_t'(rd_row_s1[BASE+COEF_LSB+:EC_COEF_W]);
-    assign row_coef_s2[lane] = row_keep_s2[lane] ? rd_coef_s2[lane] : '0;
-    assign row_x_s2[lane] = row_keep_s2[lane] ? sym_t'(rd_row_s1[BASE+X_OLD_LSB+:X_OLD_W]) : '0;
-    assign row_xf_s2[lane] = row_keep_s2[lane] ? xf_t'(rd_row_s1[BASE+XF_OLD_LSB+:XF_OLD_W]) : '0;
+    assign row_keep_s1[lane] = ~lane_row_ctl_s0[lane].clear;
+    assign rd_coef_s1[lane] = coef_t'(ram_rd_data[BASE+COEF_LSB+:EC_COEF_W]);
+    assign row_coef_s1[lane] = row_keep_s1[lane] ? rd_coef_s1[lane] : '0;
+    assign row_x_s1[lane] = row_keep_s1[lane] ? sym_t'(ram_rd_data[BASE+X_OLD_LSB+:X_OLD_W]) : '0;
+    assign row_xf_s1[lane] = row_keep_s1[lane] ? xf_t'(ram_rd_data[BASE+XF_OLD_LSB+:XF_OLD_W]) : '0;
   end
 
   // Bring in the newest values at the first row of a half
-  sym_t new_x_s2;
-  xf_t  new_xf_s2;
+  sym_t new_x_s1;
+  xf_t  new_xf_s1;
 
-  assign new_x_s2  = row_keep_s2[0] ? sym_i.x : '0;
-  assign new_xf_s2 = !row_keep_s2[0] ? '0 : (lane_row_ctl_s1[0].phase ? xf1_new_q : xf0_new_q);
+  assign new_x_s1  = row_keep_s1[0] ? sym_i.x : '0;
+  assign new_xf_s1 = !row_keep_s1[0] ? '0 : (lane_row_ctl_s0[0].phase ? xf1_new_q : xf0_new_q);
+
+  // Take the source of the pass as it is loaded. Row 0 is selected in the
+  // slot of the flag load, so it bypasses the flag register.
+  logic row_decision_s1;
+
+  assign row_decision_s1 = pass_flags_en ? (step_i.load0 & step_i.decision) : pass_decision_q;
 
   // Keep the oldest values of the row for the next row's first lane
   sym_t carry_x_q;
@@ -310,34 +321,34 @@ module mz_ec
     if (!rst_ni) begin
       carry_x_q  <= '0;
       carry_xf_q <= '0;
-    end else if (row_valid_s1) begin
-      carry_x_q  <= row_x_s2[LANES-1];
-      carry_xf_q <= row_xf_s2[LANES-1];
+    end else if (row_valid_s0) begin
+      carry_x_q  <= row_x_s1[LANES-1];
+      carry_xf_q <= row_xf_s1[LANES-1];
     end
   end
 
   // Shift the delay lines by one lane
-  sym_t   [LANES-1:0] shift_x_s2;
-  xf_t    [LANES-1:0] shift_xf_s2;
-  xf_t    [LANES-1:0] mult_s2;
-  delta_t [LANES-1:0] delta_s2;
+  sym_t [LANES-1:0] shift_x_s1;
+  xf_t  [LANES-1:0] shift_xf_s1;
+  xf_t  [LANES-1:0] mult_s1;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_shift
     if (lane == 0) begin : g_head
-      assign shift_x_s2[lane]  = lane_row_ctl_s1[lane].first ? new_x_s2 : carry_x_q;
-      assign shift_xf_s2[lane] = lane_row_ctl_s1[lane].first ? new_xf_s2 : carry_xf_q;
+      assign shift_x_s1[lane]  = lane_row_ctl_s0[lane].first ? new_x_s1 : carry_x_q;
+      assign shift_xf_s1[lane] = lane_row_ctl_s0[lane].first ? new_xf_s1 : carry_xf_q;
     end else begin : g_body
-      assign shift_x_s2[lane]  = row_x_s2[lane-1];
-      assign shift_xf_s2[lane] = row_xf_s2[lane-1];
+      assign shift_x_s1[lane]  = row_x_s1[lane-1];
+      assign shift_xf_s1[lane] = row_xf_s1[lane-1];
     end
 
     // The residual source takes the lane's own x_old, the decision source
     // the shifted xf
-    assign mult_s2[lane]  = pass_decision_q ? shift_xf_s2[lane] : xf_t'(row_x_s2[lane]);
-    assign delta_s2[lane] = lane_row_ctl_s1[lane].phase ? delta1_q : delta0_q;
+    assign mult_s1[lane] = row_decision_s1 ? shift_xf_s1[lane] : xf_t'(row_x_s1[lane]);
   end
 
   // Carry the shifted fields to the write-back
+  sym_t [LANES-1:0] hold_x_s1;
+  xf_t  [LANES-1:0] hold_xf_s1;
   sym_t [LANES-1:0] hold_x_s2;
   xf_t  [LANES-1:0] hold_xf_s2;
   sym_t [LANES-1:0] hold_x_s3;
@@ -347,11 +358,21 @@ module mz_ec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hold_x_s1  <= '0;
+      hold_xf_s1 <= '0;
+    end else if (row_valid_s0) begin
+      hold_x_s1  <= shift_x_s1;
+      hold_xf_s1 <= shift_xf_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       hold_x_s2  <= '0;
       hold_xf_s2 <= '0;
     end else if (row_valid_s1) begin
-      hold_x_s2  <= shift_x_s2;
-      hold_xf_s2 <= shift_xf_s2;
+      hold_x_s2  <= hold_x_s1;
+      hold_xf_s2 <= hold_xf_s1;
     end
   end
 
@@ -388,7 +409,7 @@ module mz_ec
       .in_reset_i       (in_reset),
       .coef_req_i       (coef_req_i),
       .coef_rsp_o       (coef_rsp_o),
-      .rd_coef_s2_i     (rd_coef_s2),
+      .rd_coef_s1_i     (rd_coef_s1),
       .replace_s4_o     (replace_s4),
       .replace_coef_s4_o(replace_coef_s4)
   );
@@ -403,13 +424,14 @@ module mz_ec
     mz_ec_lane u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .step1_en_i       (row_valid_s0),
         .step2_en_i       (row_valid_s1),
         .step3_en_i       (row_valid_s2),
         .step4_en_i       (row_valid_s3),
-        .coef_s2_i        (row_coef_s2[lane]),
-        .sym_s2_i         (shift_x_s2[lane]),
-        .mult_s2_i        (mult_s2[lane]),
-        .delta_s2_i       (delta_s2[lane]),
+        .coef_s1_i        (row_coef_s1[lane]),
+        .sym_s1_i         (shift_x_s1[lane]),
+        .mult_s1_i        (mult_s1[lane]),
+        .delta_i          (lane_delta_q[lane]),
         .acc_load_s4_i    (row_ctl_s3.first),
         .update_s4_i      (row_update_s3),
         .replace_s4_i     (replace_s4[lane]),

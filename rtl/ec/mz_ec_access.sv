@@ -11,7 +11,7 @@ module mz_ec_access
     input  logic                                       in_reset_i,
     input  coef_req_t                                  coef_req_i,
     output coef_rsp_t                                  coef_rsp_o,
-    input  logic signed [    LANES-1:0][EC_COEF_W-1:0] rd_coef_s2_i,
+    input  logic signed [    LANES-1:0][EC_COEF_W-1:0] rd_coef_s1_i,
     output logic        [    LANES-1:0]                replace_s4_o,
     output logic signed [EC_COEF_W-1:0]                replace_coef_s4_o
 );
@@ -75,6 +75,7 @@ module mz_ec_access
   logic  hit_write_s0;
   lane_t hit_lane_s0;
   coef_t hit_coef_s0;
+  coef_t hit_rd_coef_s1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,6 +99,15 @@ module mz_ec_access
     end
   end
 
+  // Pick the lane at the macro output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_rd_coef_s1 <= '0;
+    end else if (hit_s0) begin
+      hit_rd_coef_s1 <= rd_coef_s1_i[hit_lane_s0];
+    end
+  end
+
   // Complete two slots after the read slot. A refused access, or one that a
   // pair reset overtakes, completes at once with an error.
   logic  rsp_err;
@@ -107,7 +117,7 @@ module mz_ec_access
   assign done = ec_req & (req_refused | hit_s1);
   assign rsp_err = ec_req & req_refused;
   assign rsp_read = done & ~rsp_err & ~hit_write_s0;
-  assign rsp_coef = $signed(rd_coef_s2_i[hit_lane_s0]);
+  assign rsp_coef = hit_rd_coef_s1;
 
   assign coef_rsp_o.done = done;
   assign coef_rsp_o.err = rsp_err;

@@ -4,13 +4,14 @@ module mz_ec_lane
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        step1_en_i,
     input  logic                        step2_en_i,
     input  logic                        step3_en_i,
     input  logic                        step4_en_i,
-    input  logic signed [EC_COEF_W-1:0] coef_s2_i,
-    input  sym_t                        sym_s2_i,
-    input  xf_t                         mult_s2_i,
-    input  delta_t                      delta_s2_i,
+    input  logic signed [EC_COEF_W-1:0] coef_s1_i,
+    input  sym_t                        sym_s1_i,
+    input  xf_t                         mult_s1_i,
+    input  delta_t                      delta_i,
     input  logic                        acc_load_s4_i,
     input  logic                        update_s4_i,
     input  logic                        replace_s4_i,
@@ -53,6 +54,23 @@ module mz_ec_lane
   localparam acc_t ACC_MAX = acc_t'({1'b0, {(EC_ACC_W - 1) {1'b1}}});
   localparam acc_t ACC_MIN = acc_t'({1'b1, {(EC_ACC_W - 1) {1'b0}}});
 
+  // Register the operands after the row selection
+  coef_t filt_coef_s1;
+  sym_t  filt_sym_s1;
+  xf_t   upd_mult_s1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filt_coef_s1 <= '0;
+      filt_sym_s1  <= '0;
+      upd_mult_s1  <= '0;
+    end else if (step1_en_i) begin
+      filt_coef_s1 <= coef_s1_i;
+      filt_sym_s1  <= sym_s1_i;
+      upd_mult_s1  <= mult_s1_i;
+    end
+  end
+
   // Form the partial products, first multiply stage
   filt_part_t filt_part_hi_d;
   filt_part_t filt_part_lo_d;
@@ -64,17 +82,15 @@ module mz_ec_lane
   upd_part_t  upd_part_lo_s2;
   coef_t      coef_s2;
 
-  assign filt_part_hi_d = filt_part_t'(coef_s2_i) * filt_part_t'($signed(
-      sym_s2_i[SYM_W-1:SYM_LO_W]
+  assign filt_part_hi_d = filt_part_t'(filt_coef_s1) * filt_part_t'($signed(
+      filt_sym_s1[SYM_W-1:SYM_LO_W]
   ));
-  assign filt_part_lo_d = filt_part_t'(coef_s2_i) * filt_part_t'($signed(
-      {1'b0, sym_s2_i[SYM_LO_W-1:0]}
+  assign filt_part_lo_d = filt_part_t'(filt_coef_s1) * filt_part_t'($signed(
+      {1'b0, filt_sym_s1[SYM_LO_W-1:0]}
   ));
-  assign upd_part_hi_d = upd_part_t'(delta_s2_i) * upd_part_t'($signed(
-      mult_s2_i[XF_W-1:MULT_LO_W]
-  ));
-  assign upd_part_lo_d = upd_part_t'(delta_s2_i) * upd_part_t'($signed(
-      {1'b0, mult_s2_i[MULT_LO_W-1:0]}
+  assign upd_part_hi_d = upd_part_t'(delta_i) * upd_part_t'($signed(upd_mult_s1[XF_W-1:MULT_LO_W]));
+  assign upd_part_lo_d = upd_part_t'(delta_i) * upd_part_t'($signed(
+      {1'b0, upd_mult_s1[MULT_LO_W-1:0]}
   ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,7 +105,7 @@ module mz_ec_lane
       filt_part_lo_s2 <= filt_part_lo_d;
       upd_part_hi_s2  <= upd_part_hi_d;
       upd_part_lo_s2  <= upd_part_lo_d;
-      coef_s2         <= coef_s2_i;
+      coef_s2         <= filt_coef_s1;
     end
   end
 
