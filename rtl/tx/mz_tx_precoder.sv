@@ -22,12 +22,11 @@ module mz_tx_precoder
     output pre_coef_t                   active_rdata_o
 );
 
-  // Two lanes cover taps 1 to 32 and 33 to 64 over slots 0 to 31
+  // Two lanes cover taps 1 to 32 and 33 to 64, operands taken in slots 0 to 31
   localparam int unsigned LANES = 2;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned STEP_W = PRE_INDEX_W - LANE_W;
   localparam slot_t PRODUCT_LAST_SLOT = slot_t'(PRE_TAPS / LANES - 1);
-  localparam slot_t PRODUCT_FIRST_SLOT = slot_t'(0);
 
   // Split x into a signed high half and an unsigned low half
   localparam int unsigned LOW_W = SYM_W / 2;
@@ -54,8 +53,16 @@ module mz_tx_precoder
   logic                       pending_q;
   logic                       pending_en;
 
-  logic          [STEP_W-1:0] step;
-  logic                       product_slot;
+  logic          [STEP_W-1:0] step_q;
+  logic                       opd_slot_q;
+  logic                       opd_first_q;
+  logic                       opd_last_q;
+  logic                       opd_take;
+  pre_coef_t                  opd_coef_s0    [   LANES];
+  sym_t                       opd_x_s0       [   LANES];
+  logic                       opd_valid_s0;
+  logic                       opd_first_s0;
+  logic                       opd_last_s0;
   low_product_t               mul_add_low_s1 [   LANES];
   high_product_t              mul_add_high_s1[   LANES];
   logic                       mul_valid_s1;
@@ -135,13 +142,64 @@ module mz_tx_precoder
   end
 
   // Read for the coefficient bus
-  assign stage_rdata_o = stage_q[coef_index_i];
+  assign stage_rdata_o  = stage_q[coef_index_i];
   assign active_rdata_o = active_q[coef_index_i];
 
-  // Form partial products (multiply stage 1)
-  assign step = frame_i.slot[STEP_W-1:0];
-  assign product_slot = run_i && (frame_i.slot <= PRODUCT_LAST_SLOT);
+  // Decode the operand slots and the tap step one slot ahead. The timer
+  // leaves reset in slot 0, so the slot-0 decodes reset high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q      <= '0;
+      opd_slot_q  <= 1'b1;
+      opd_first_q <= 1'b1;
+      opd_last_q  <= 1'b0;
+    end else begin
+      step_q      <= frame_i.last ? '0 : STEP_W'(frame_i.slot + slot_t'(1));
+      opd_slot_q  <= frame_i.last || (frame_i.slot < PRODUCT_LAST_SLOT);
+      opd_first_q <= frame_i.last;
+      opd_last_q  <= (frame_i.slot == PRODUCT_LAST_SLOT - slot_t'(1));
+    end
+  end
 
+  assign opd_take = run_i && opd_slot_q;
+
+  // Register the coefficient and delay-line entry of each lane
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opd_valid_s0 <= 1'b0;
+      opd_first_s0 <= 1'b0;
+      opd_last_s0  <= 1'b0;
+    end else if (clear_i) begin
+      opd_valid_s0 <= 1'b0;
+      opd_first_s0 <= 1'b0;
+      opd_last_s0  <= 1'b0;
+    end else begin
+      opd_valid_s0 <= opd_take;
+      opd_first_s0 <= opd_take && opd_first_q;
+      opd_last_s0  <= opd_take && opd_last_q;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_operand
+    logic [PRE_INDEX_W-1:0] index;
+
+    assign index = {LANE_W'(lane), step_q};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        opd_coef_s0[lane] <= '0;
+        opd_x_s0[lane]    <= '0;
+      end else if (clear_i) begin
+        opd_coef_s0[lane] <= '0;
+        opd_x_s0[lane]    <= '0;
+      end else if (opd_take) begin
+        opd_coef_s0[lane] <= active_q[index];
+        opd_x_s0[lane]    <= line_q[index];
+      end
+    end
+  end
+
+  // Form partial products (multiply stage 1)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid_s1 <= 1'b0;
@@ -152,20 +210,18 @@ module mz_tx_precoder
       mul_first_s1 <= 1'b0;
       mul_last_s1  <= 1'b0;
     end else begin
-      mul_valid_s1 <= product_slot;
-      mul_first_s1 <= product_slot && (frame_i.slot == PRODUCT_FIRST_SLOT);
-      mul_last_s1  <= product_slot && (frame_i.slot == PRODUCT_LAST_SLOT);
+      mul_valid_s1 <= opd_valid_s0;
+      mul_first_s1 <= opd_first_s0;
+      mul_last_s1  <= opd_last_s0;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic      [PRE_INDEX_W-1:0] index;
-    pre_coef_t                   coef;
-    sym_t                        x;
+    pre_coef_t coef;
+    sym_t      x;
 
-    assign index = {LANE_W'(lane), step};
-    assign coef  = active_q[index];
-    assign x     = line_q[index];
+    assign coef = opd_coef_s0[lane];
+    assign x    = opd_x_s0[lane];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -174,7 +230,7 @@ module mz_tx_precoder
       end else if (clear_i) begin
         mul_add_low_s1[lane]  <= '0;
         mul_add_high_s1[lane] <= '0;
-      end else if (product_slot) begin
+      end else if (opd_valid_s0) begin
         mul_add_low_s1[lane] <= low_product_t'(coef) * low_product_t'($signed(
             {1'b0, x[LOW_W-1:0]}
         ));
