@@ -101,6 +101,26 @@ module mz_nlms
 
   assign step_o = nlms_step;
 
+  // Slot before a given one, for the strobes decoded one slot ahead
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  // Decode the slot strobes one slot ahead. The timer leaves reset in slot 0,
+  // so a slot-0 strobe resets high.
+  logic pass_slot_q;
+  logic status_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_slot_q   <= 1'b1;
+      status_slot_q <= 1'b0;
+    end else begin
+      pass_slot_q   <= (frame_i.slot == slot_ahead(PASS_SLOT));
+      status_slot_q <= (frame_i.slot == slot_ahead(STATUS_SLOT));
+    end
+  end
+
   // Keep the flags of the pass that ends, F(n) beside them
   gear_t  last_gear_q;
   logic   last_decision_q;
@@ -108,7 +128,7 @@ module mz_nlms
   tx_on_t last_tx_on_q;
   logic   last_en;
 
-  assign last_en = in_reset | (frame_i.slot == PASS_SLOT);
+  assign last_en = in_reset | pass_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +151,7 @@ module mz_nlms
   tx_on_t status_tx_on_q;
   logic   status_en;
 
-  assign status_en = in_reset | (frame_i.slot == STATUS_SLOT);
+  assign status_en = in_reset | status_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -57,6 +57,35 @@ module mz_nlms_delta
   localparam scaled_t DELTA_MAX = scaled_t'({1'b0, {(DELTA_W - 1) {1'b1}}});
   localparam scaled_t DELTA_MIN = -DELTA_MAX - scaled_t'(1);
 
+  // Slot before a given one, for the strobes decoded one slot ahead
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  // Decode the pass, load and round strobes one slot ahead. The timer leaves
+  // reset in slot 0, so the slot-0 strobe resets high.
+  logic pass_slot_q;
+  logic load1_slot_q;
+  logic res1_round_q;
+  logic res0_round_q;
+  logic dec_round_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_slot_q  <= 1'b1;
+      load1_slot_q <= 1'b0;
+      res1_round_q <= 1'b0;
+      res0_round_q <= 1'b0;
+      dec_round_q  <= 1'b0;
+    end else begin
+      pass_slot_q  <= (frame_i.slot == slot_ahead(PASS_SLOT));
+      load1_slot_q <= (frame_i.slot == slot_ahead(LOAD1_SLOT));
+      res1_round_q <= (frame_i.slot == slot_ahead(RES1_ROUND_SLOT));
+      res0_round_q <= (frame_i.slot == slot_ahead(RES0_ROUND_SLOT));
+      dec_round_q  <= (frame_i.slot == slot_ahead(DEC_ROUND_SLOT));
+    end
+  end
+
   // Decode the error source of the state
   source_e source;
 
@@ -73,7 +102,7 @@ module mz_nlms_delta
   tx_on_t tx_on_d;
   logic   tx_on_en;
 
-  assign tx_on_en = in_reset_i | (frame_i.slot == PASS_SLOT);
+  assign tx_on_en = in_reset_i | pass_slot_q;
 
   always_comb begin
     if (in_reset_i || !sym_on_i) begin
@@ -119,7 +148,7 @@ module mz_nlms_delta
   logic decision_d;
   logic pass_en;
 
-  assign pass_en = in_reset_i | (frame_i.slot == PASS_SLOT);
+  assign pass_en = in_reset_i | pass_slot_q;
   assign update_d = ~in_reset_i & (source_prev_q != SRC_NONE) & (tx_on_q == TX_ON_FULL) &
                     ~guard_prev_q & ~freeze_i & ~snap_ec_i;
   assign decision_d = ~in_reset_i & (source_prev_q == SRC_DECISION);
@@ -156,12 +185,16 @@ module mz_nlms_delta
       dec_part_q    <= 1'b0;
       mul_join_en_q <= 1'b0;
     end else begin
-      res1_part_q <= (frame_i.slot == RES1_PART_SLOT - slot_t'(1));
-      res0_part_q <= (frame_i.slot == RES0_PART_SLOT - slot_t'(1));
-      dec_part_q <= (frame_i.slot == DEC_PART_SLOT - slot_t'(1));
-      mul_join_en_q <= (frame_i.slot == RES1_JOIN_SLOT - slot_t'(1)) |
-                     (frame_i.slot == RES0_JOIN_SLOT - slot_t'(1)) |
-                     (frame_i.slot == DEC_JOIN_SLOT - slot_t'(1));
+      res1_part_q <= (frame_i.slot == slot_ahead(RES1_PART_SLOT));
+      res0_part_q <= (frame_i.slot == slot_ahead(RES0_PART_SLOT));
+      dec_part_q <= (frame_i.slot == slot_ahead(DEC_PART_SLOT));
+      mul_join_en_q <= (frame_i.slot == slot_ahead(
+          RES1_JOIN_SLOT
+      )) | (frame_i.slot == slot_ahead(
+          RES0_JOIN_SLOT
+      )) | (frame_i.slot == slot_ahead(
+          DEC_JOIN_SLOT
+      ));
     end
   end
 
@@ -228,11 +261,11 @@ module mz_nlms_delta
   logic   delta1_en;
 
   assign delta0_en = in_reset_i |
-                     ((frame_i.slot == RES0_ROUND_SLOT) & (source != SRC_DECISION)) |
-                     ((frame_i.slot == DEC_ROUND_SLOT) & (source == SRC_DECISION));
+                     (res0_round_q & (source != SRC_DECISION)) |
+                     (dec_round_q & (source == SRC_DECISION));
   assign delta1_en = in_reset_i |
-                     ((frame_i.slot == DEC_ROUND_SLOT) & (source != SRC_RESIDUAL)) |
-                     ((frame_i.slot == RES1_ROUND_SLOT) & (source_prev_q == SRC_RESIDUAL));
+                     (dec_round_q & (source != SRC_RESIDUAL)) |
+                     (res1_round_q & (source_prev_q == SRC_RESIDUAL));
   assign delta_d = in_reset_i ? '0 : delta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,14 +293,14 @@ module mz_nlms_delta
   delta_t delta_out_d;
   logic   delta_out_en;
 
-  assign load0_d = ~in_reset_i & (frame_i.slot == PASS_SLOT);
-  assign load1_d = ~in_reset_i & (frame_i.slot == LOAD1_SLOT);
-  assign delta_out_en = in_reset_i | (frame_i.slot == PASS_SLOT) | (frame_i.slot == LOAD1_SLOT);
+  assign load0_d = ~in_reset_i & pass_slot_q;
+  assign load1_d = ~in_reset_i & load1_slot_q;
+  assign delta_out_en = in_reset_i | pass_slot_q | load1_slot_q;
 
   always_comb begin
     if (in_reset_i) begin
       delta_out_d = '0;
-    end else if (frame_i.slot == PASS_SLOT) begin
+    end else if (pass_slot_q) begin
       delta_out_d = delta0_q;
     end else begin
       delta_out_d = delta1_q;

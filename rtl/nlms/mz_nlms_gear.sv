@@ -52,6 +52,32 @@ module mz_nlms_gear
 
   // Count the passes that write updates, from zero on entry to ECHO_TRAIN.
   // The clear wins over the pass that starts with it, whose update carries
+  // Slot before a given one, for the strobes decoded one slot ahead
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  // Decode the slot strobes one slot ahead. The timer leaves reset in slot 0,
+  // so a slot-0 strobe resets high.
+  logic pass_slot_q;
+  logic count_slot_q;
+  logic gear_slot_q;
+  logic mu_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_slot_q  <= 1'b1;
+      count_slot_q <= 1'b0;
+      gear_slot_q  <= 1'b0;
+      mu_slot_q    <= 1'b0;
+    end else begin
+      pass_slot_q  <= (frame_i.slot == slot_ahead(PASS_SLOT));
+      count_slot_q <= (frame_i.slot == slot_ahead(COUNT_SLOT));
+      gear_slot_q  <= (frame_i.slot == slot_ahead(GEAR_SLOT));
+      mu_slot_q    <= (frame_i.slot == slot_ahead(MU_SLOT));
+    end
+  end
+
   // the error of the frame before the entry.
   count_t count_q;
   count_t count_d;
@@ -59,7 +85,7 @@ module mz_nlms_gear
   logic   count_clear;
 
   assign count_clear = in_reset_i | (echo_train & ~echo_prev_q);
-  assign count_en = in_reset_i | (frame_i.slot == COUNT_SLOT);
+  assign count_en = in_reset_i | count_slot_q;
 
   always_comb begin
     if (count_clear) begin
@@ -93,7 +119,7 @@ module mz_nlms_gear
     end
   end
 
-  assign bound_en = (frame_i.slot == COUNT_SLOT);
+  assign bound_en = count_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,7 +141,7 @@ module mz_nlms_gear
     end
   end
 
-  assign gear_en = (frame_i.slot == GEAR_SLOT);
+  assign gear_en = gear_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +157,7 @@ module mz_nlms_gear
   logic mu_en;
 
   assign mu_d  = echo_train ? mu_gear_i[gear_q] : mu_track_i;
-  assign mu_en = (frame_i.slot == MU_SLOT);
+  assign mu_en = mu_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,7 +174,7 @@ module mz_nlms_gear
   gear_t pass_gear_d;
   logic  pass_gear_en;
 
-  assign pass_gear_en = in_reset_i | (frame_i.slot == PASS_SLOT);
+  assign pass_gear_en = in_reset_i | pass_slot_q;
   assign pass_gear_d  = (~in_reset_i & echo_prev_q) ? gear_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

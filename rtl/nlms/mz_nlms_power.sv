@@ -30,13 +30,39 @@ module mz_nlms_power
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [DIV_W-1:0] divisor_t;
 
+  // Slot before a given one, for the strobes decoded one slot ahead
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  // Decode the slot strobes one slot ahead. The timer leaves reset in slot 0,
+  // so a slot-0 strobe resets high.
+  logic square_part_q;
+  logic square_join_q;
+  logic power_slot_q;
+  logic divisor_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_part_q  <= 1'b1;
+      square_join_q  <= 1'b0;
+      power_slot_q   <= 1'b0;
+      divisor_slot_q <= 1'b0;
+    end else begin
+      square_part_q  <= (slot_i == slot_ahead(SQUARE_PART_SLOT));
+      square_join_q  <= (slot_i == slot_ahead(SQUARE_JOIN_SLOT));
+      power_slot_q   <= (slot_i == slot_ahead(POWER_SLOT));
+      divisor_slot_q <= (slot_i == slot_ahead(DIVISOR_SLOT));
+    end
+  end
+
   // Square x(n) in slots 0 and 1
   logic [PROD_W-1:0] square_prod;
   logic              square_part_en;
   logic              square_join_en;
 
-  assign square_part_en = (slot_i == SQUARE_PART_SLOT);
-  assign square_join_en = (slot_i == SQUARE_JOIN_SLOT);
+  assign square_part_en = square_part_q;
+  assign square_join_en = square_join_q;
 
   mz_nlms_mul #(
       .A_W     (SYM_W),
@@ -66,7 +92,7 @@ module mz_nlms_power
   assign power_target = {square_prod[SQUARE_W-1:0], SQUARE_SHIFT'(0)};
   assign power_diff = diff_t'({1'b0, power_target}) - diff_t'({1'b0, power_q});
   assign power_step = power_diff >>> leak_shift_i;
-  assign power_en = in_reset_i | (slot_i == POWER_SLOT);
+  assign power_en = in_reset_i | power_slot_q;
   assign power_d = in_reset_i ? '0 : power_q + power_t'(power_step);
 
   // Drop the signs of the square and the step, the sum stays in [0, 2^31]
@@ -87,7 +113,7 @@ module mz_nlms_power
   logic     unused_power_low;
 
   assign unused_power_low = ^power_q[POWER_DROP-1:0];
-  assign divisor_en = (slot_i == DIVISOR_SLOT);
+  assign divisor_en = divisor_slot_q;
   assign divisor_d = power_q[POWER_W-1:POWER_DROP] + divisor_t'(eps_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -75,6 +75,32 @@ module mz_nlms_recip
   localparam yu2_sum_t Y2_HALF = yu2_sum_t'(1) << (Y2_SHIFT - 1);
   localparam gain_t GAIN_MAX = '1;
 
+  // Slot before a given one, for the strobes decoded one slot ahead
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  // Decode the slot strobes one slot ahead. The timer leaves reset in slot 0,
+  // so a slot-0 strobe resets high.
+  logic norm_slot_q;
+  logic seed_slot_q;
+  logic y1_slot_q;
+  logic gain_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      norm_slot_q <= 1'b0;
+      seed_slot_q <= 1'b0;
+      y1_slot_q   <= 1'b0;
+      gain_slot_q <= 1'b0;
+    end else begin
+      norm_slot_q <= (slot_i == slot_ahead(NORM_SLOT));
+      seed_slot_q <= (slot_i == slot_ahead(SEED_SLOT));
+      y1_slot_q   <= (slot_i == slot_ahead(Y1_SLOT));
+      gain_slot_q <= (slot_i == slot_ahead(GAIN_SLOT));
+    end
+  end
+
   // Find the leading one and normalize in slot 4
   lead_t lead;
   lead_t lead_q;
@@ -90,7 +116,7 @@ module mz_nlms_recip
   end
 
   assign norm = divisor_i << (lead_t'(NORM_TOP) - lead);
-  assign norm_en = (slot_i == NORM_SLOT);
+  assign norm_en = norm_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,7 +138,7 @@ module mz_nlms_recip
       .seed_o (seed)
   );
 
-  assign seed_en = (slot_i == SEED_SLOT);
+  assign seed_en = seed_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,12 +182,35 @@ module mz_nlms_recip
   assign yu2_sum = yu2_sum_t'(mul_prod[YU2_W-1:0]) + Y2_HALF;
   assign y2_d = yu2_sum[Y2_SHIFT+:Y2_W];
 
-  // Pick the operands in the slot before each first stage
-  assign t1_load = (slot_i == T1_PART_SLOT - slot_t'(1));
-  assign su1_load = (slot_i == SU1_PART_SLOT - slot_t'(1));
-  assign my1_load = (slot_i == MY1_PART_SLOT - slot_t'(1));
-  assign yu2_load = (slot_i == YU2_PART_SLOT - slot_t'(1));
-  assign muy2_load = (slot_i == MUY2_PART_SLOT - slot_t'(1));
+  // Pick the operands in the slot before each first stage, decoded one slot
+  // earlier still
+  logic t1_load_q;
+  logic su1_load_q;
+  logic my1_load_q;
+  logic yu2_load_q;
+  logic muy2_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_load_q   <= 1'b0;
+      su1_load_q  <= 1'b0;
+      my1_load_q  <= 1'b0;
+      yu2_load_q  <= 1'b0;
+      muy2_load_q <= 1'b0;
+    end else begin
+      t1_load_q   <= (slot_i == slot_ahead(T1_PART_SLOT - slot_t'(1)));
+      su1_load_q  <= (slot_i == slot_ahead(SU1_PART_SLOT - slot_t'(1)));
+      my1_load_q  <= (slot_i == slot_ahead(MY1_PART_SLOT - slot_t'(1)));
+      yu2_load_q  <= (slot_i == slot_ahead(YU2_PART_SLOT - slot_t'(1)));
+      muy2_load_q <= (slot_i == slot_ahead(MUY2_PART_SLOT - slot_t'(1)));
+    end
+  end
+
+  assign t1_load = t1_load_q;
+  assign su1_load = su1_load_q;
+  assign my1_load = my1_load_q;
+  assign yu2_load = yu2_load_q;
+  assign muy2_load = muy2_load_q;
   assign operand_en = t1_load | su1_load | my1_load | yu2_load | muy2_load;
   assign part_next = operand_en;
   assign join_next = (slot_i == T1_JOIN_SLOT - slot_t'(1)) |
@@ -232,7 +281,7 @@ module mz_nlms_recip
   // and 2^26 wraps to zero. It feeds two products.
   logic y1_en;
 
-  assign y1_en = (slot_i == Y1_SLOT);
+  assign y1_en = y1_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,7 +307,7 @@ module mz_nlms_recip
   assign shifted = {full, 1'b0} >> lead_q;
   assign rounded = shifted[SHIFTED_W-1:1] + full_t'(shifted[0]);
   assign gain_d  = in_reset_i ? '0 : ((|rounded[FULL_W-1:GAIN_W]) ? GAIN_MAX : rounded[GAIN_W-1:0]);
-  assign gain_en = in_reset_i | (slot_i == GAIN_SLOT);
+  assign gain_en = in_reset_i | gain_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -184,8 +184,24 @@ module mz_shp
     end
   end
 
-  assign fetch_en   = (frame_i.slot < SLOT_W'(SHP_TAPS_PER_PHASE));
-  assign fetch_step = fetch_en ? frame_i.slot[STEP_W-1:0] : '0;
+  // Decode the fetch slots and the step one slot ahead. The timer leaves
+  // reset in slot 0, the first fetch slot.
+  logic  fetch_en_q;
+  step_t fetch_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_en_q   <= 1'b1;
+      fetch_step_q <= '0;
+    end else begin
+      fetch_en_q <= frame_i.last || (frame_i.slot < SLOT_W'(SHP_TAPS_PER_PHASE - 1));
+      fetch_step_q <= (frame_i.slot < SLOT_W'(SHP_TAPS_PER_PHASE - 1)) ?
+          STEP_W'(frame_i.slot + slot_t'(1)) : '0;
+    end
+  end
+
+  assign fetch_en   = fetch_en_q;
+  assign fetch_step = fetch_step_q;
   assign fetch_sym  = sym_hist[fetch_step];
 
   // Register the operands

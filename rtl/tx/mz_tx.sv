@@ -23,7 +23,7 @@ module mz_tx
 
   logic                         clear;
   logic                         boundary;
-  logic                         map_slot;
+  logic                         map_slot_q;
 
   tx_kind_e                     kind;
   logic                         data_symbol;
@@ -68,7 +68,14 @@ module mz_tx
 
   assign clear = ctl_cfg_i.in_reset;
   assign boundary = frame_i.last;
-  assign map_slot = (frame_i.slot == TX_MAP_SLOT);
+  // Decode the mapping slot one slot ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_slot_q <= 1'b0;
+    end else begin
+      map_slot_q <= (frame_i.slot == TX_MAP_SLOT - slot_t'(1));
+    end
+  end
 
   // Ready, payload bits and status follow ctl_cfg_i.state within the cycle,
   // because the state of a frame is known only from its slot 0. The control
@@ -140,7 +147,7 @@ module mz_tx
       .rst_ni          (rst_ni),
       .clear_i         (clear),
       .boundary_i      (boundary),
-      .map_slot_i      (map_slot),
+      .map_slot_i      (map_slot_q),
       .kind_i          (kind),
       .export_restart_i(export_restart),
       .role_i          (ctl_cfg_i.role),
@@ -169,7 +176,7 @@ module mz_tx
       .clear_i           (clear),
       .frame_i           (frame_i),
       .run_i             (data_symbol),
-      .map_slot_i        (map_slot),
+      .map_slot_i        (map_slot_q),
       .level_i           (level),
       .line_i            (next_sym),
       .head_o            (head_sym),

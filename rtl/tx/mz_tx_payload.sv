@@ -25,8 +25,23 @@ module mz_tx_payload
   logic  underrun_q;
   logic  underrun_d;
 
+  // Decode the window and its last slot one slot ahead. The timer leaves
+  // reset in slot 0, inside the window.
+  logic  window_q;
+  logic  window_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q      <= 1'b1;
+      window_last_q <= 1'b0;
+    end else begin
+      window_q      <= frame_i.last || (frame_i.slot < TX_BEAT_LAST_SLOT);
+      window_last_q <= (frame_i.slot == TX_BEAT_LAST_SLOT - slot_t'(1));
+    end
+  end
+
   // Offer the window until a beat is taken
-  assign window = (frame_i.slot <= TX_BEAT_LAST_SLOT);
+  assign window = window_q;
   assign ready = data_i && window && !taken_q;
   assign accept = ready && valid_i;
 
@@ -53,7 +68,7 @@ module mz_tx_payload
   end
 
   // Flag a window that closes empty
-  assign underrun_d = data_i && (frame_i.slot == TX_BEAT_LAST_SLOT) && !taken_q && !accept;
+  assign underrun_d = data_i && window_last_q && !taken_q && !accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
