@@ -1,6 +1,7 @@
 rtl/mz_pkg.sv
 rtl/ctl/mz_ctl_pkg.sv
 rtl/tx/mz_tx_pkg.sv
+rtl/rx/mz_rx_pkg.sv
 rtl/common/mz_dac_fifo.sv
 rtl/common/mz_adc_fifo.sv
 rtl/common/mz_ram_2p.sv
@@ -25,7 +26,10 @@ rtl/nlms/mz_nlms_gear.sv
 rtl/nlms/mz_nlms_recip.sv
 rtl/nlms/mz_nlms_delta.sv
 rtl/nlms/mz_nlms.sv
+rtl/rx/mz_rx_sched.sv
+rtl/rx/mz_rx_mul.sv
 rtl/rx/mz_rx_front.sv
+rtl/rx/mz_rx_ffe.sv
 rtl/rx/mz_rx.sv
 rtl/tcs/mz_tcs.sv
 rtl/ctl/mz_frame_timer.sv

@@ -1,6 +1,7 @@
 // Receive unit
 module mz_rx
   import mz_pkg::*;
+  import mz_rx_pkg::*;
 (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -21,7 +22,20 @@ module mz_rx
     output coef_rsp_t    coef_rsp_o
 );
 
-  logic unused_inputs;
+  rx_ffe_strobe_t                 ffe_strobe;
+  rx_xf_strobe_t                  xf_strobe;
+  rx_loop_strobe_t                loop_strobe;
+  ffe_coef_t       [         1:0] pair_coef;
+  logic            [FFE_TAPS-1:0] lms_write;
+
+  mz_rx_sched u_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .frame_i(frame_i),
+      .ffe_o  (ffe_strobe),
+      .xf_o   (xf_strobe),
+      .loop_o (loop_strobe)
+  );
 
   mz_rx_front u_front (
       .clk_i     (clk_i),
@@ -34,12 +48,35 @@ module mz_rx
       .residual_o(residual_o)
   );
 
-  // Drive nothing until the equalizer and timing loop are built
-  assign z_o           = '0;
-  assign xf_o          = '0;
-  assign phase_o       = '0;
-  assign status_o      = '0;
-  assign coef_rsp_o    = '0;
-  assign unused_inputs = ^{rx_cfg_i, sym_i, dec_i, coef_req_i};
+  mz_rx_ffe u_ffe (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .strobe_i   (ffe_strobe),
+      .in_reset_i (ctl_cfg_i.in_reset),
+      .state_i    (ctl_cfg_i.state),
+      .guard_i    (cfg_i.guard),
+      .rx_cfg_i   (rx_cfg_i),
+      .residual_i (residual_o),
+      .dec_i      (dec_i),
+      .z_o        (z_o),
+      .pair_coef_o(pair_coef),
+      .lms_write_o(lms_write),
+      .coef_req_i (coef_req_i),
+      .coef_rsp_o (coef_rsp_o)
+  );
+
+  // Drive nothing until the filtered symbols and timing loop are built
+  logic unused_inputs;
+
+  assign xf_o = '0;
+  assign phase_o = '0;
+  assign status_o = '0;
+  assign unused_inputs = ^{xf_strobe, loop_strobe, pair_coef, sym_i, rx_cfg_i.kp, rx_cfg_i.ki,
+                           rx_cfg_i.i_en};
+
+  // Keep the update strobes for the checker
+  logic unused_lms_write;
+
+  assign unused_lms_write = ^lms_write;
 
 endmodule
