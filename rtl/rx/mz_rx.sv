@@ -65,14 +65,22 @@ module mz_rx
       .coef_rsp_o (coef_rsp_o)
   );
 
-  // Drive nothing until the filtered symbols and timing loop are built
-  logic unused_inputs;
+  mz_rx_xf u_xf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .strobe_i   (xf_strobe),
+      .in_reset_i (ctl_cfg_i.in_reset),
+      .sym_i      (sym_i),
+      .pair_coef_i(pair_coef),
+      .xf_o       (xf_o)
+  );
 
-  assign xf_o = '0;
-  assign phase_o = '0;
-  assign status_o = '0;
-  assign unused_inputs = ^{xf_strobe, loop_strobe, pair_coef, sym_i, rx_cfg_i.kp, rx_cfg_i.ki,
-                           rx_cfg_i.i_en};
+  // Drive nothing until the timing loop is built
+  logic unused_timing;
+
+  assign phase_o       = '0;
+  assign status_o      = '0;
+  assign unused_timing = ^{loop_strobe, rx_cfg_i.kp, rx_cfg_i.ki, rx_cfg_i.i_en};
 
   // Keep the update strobes for the checker
   logic unused_lms_write;

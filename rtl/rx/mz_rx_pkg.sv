@@ -9,9 +9,11 @@ package mz_rx_pkg;
   localparam int unsigned UPD_STEPS = FFE_TAPS / UPD_LANES;
   localparam int unsigned UPD_STEP_W = $clog2(UPD_STEPS);
   localparam int unsigned UPD_LANE_W = $clog2(UPD_LANES);
+  localparam int unsigned SYM_HIST_LEN = HIST_LEN - 1;
 
   // Formats
   localparam int unsigned FFE_FRAC_SHIFT = 21;
+  localparam int unsigned XF_FRAC_SHIFT = 18;
   localparam int unsigned UPD_ROUND_BASE = 14;
   localparam int unsigned MU_SHIFT_MIN = 2;
 
