@@ -31,6 +31,7 @@ rtl/rx/mz_rx_mul.sv
 rtl/rx/mz_rx_front.sv
 rtl/rx/mz_rx_ffe.sv
 rtl/rx/mz_rx_xf.sv
+rtl/rx/mz_rx_timing.sv
 rtl/rx/mz_rx.sv
 rtl/tcs/mz_tcs.sv
 rtl/ctl/mz_frame_timer.sv

@@ -75,12 +75,20 @@ module mz_rx
       .xf_o       (xf_o)
   );
 
-  // Drive nothing until the timing loop is built
-  logic unused_timing;
-
-  assign phase_o       = '0;
-  assign status_o      = '0;
-  assign unused_timing = ^{loop_strobe, rx_cfg_i.kp, rx_cfg_i.ki, rx_cfg_i.i_en};
+  mz_rx_timing u_timing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .strobe_i  (loop_strobe),
+      .in_reset_i(ctl_cfg_i.in_reset),
+      .state_i   (ctl_cfg_i.state),
+      .guard_i   (cfg_i.guard),
+      .kp_i      (rx_cfg_i.kp),
+      .ki_i      (rx_cfg_i.ki),
+      .i_en_i    (rx_cfg_i.i_en),
+      .dec_i     (dec_i),
+      .phase_o   (phase_o),
+      .status_o  (status_o)
+  );
 
   // Keep the update strobes for the checker
   logic unused_lms_write;

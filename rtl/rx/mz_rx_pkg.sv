@@ -16,7 +16,10 @@ package mz_rx_pkg;
   localparam int unsigned XF_FRAC_SHIFT = 18;
   localparam int unsigned UPD_ROUND_BASE = 14;
   localparam int unsigned MU_SHIFT_MIN = 2;
+  localparam int unsigned DET_SHIFT = 17;
+  localparam int unsigned DET_W = 16;
 
+  typedef logic signed [DET_W-1:0] det_t;
 
   // Update with e(n - 1): operands taken in slots 47 and 0 to 6, written in 3 to 10
   localparam slot_t UPD_READ_FIRST_SLOT = slot_t'(LAST_SLOT);
