@@ -1,0 +1,303 @@
+// Feedback equalizer
+module mz_tcs_dfe
+  import mz_pkg::*;
+  import mz_tcs_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  frame_t                     frame_i,
+    input  logic                       clear_i,
+    input  logic      [MU_SHIFT_W-1:0] mu_shift_i,
+    input  logic                       snap_i,
+    input  tcs_bit_t                   dec_i,
+    input  err_t                       e_i,
+    input  logic                       adapt_i,
+    output dfe_sum_t                   sum_o,
+    output pre_coef_t [  DFE_TAPS-1:0] export_o,
+    input  coef_req_t                  coef_req_i,
+    output coef_rsp_t                  coef_rsp_o
+);
+
+  localparam dfe_coef_t COEF_MAX = {1'b0, {(DFE_COEF_W - 1) {1'b1}}};
+  localparam dfe_coef_t COEF_MIN = {1'b1, {(DFE_COEF_W - 1) {1'b0}}};
+  localparam pre_coef_t EXPORT_MAX = {1'b0, {(PRE_COEF_W - 1) {1'b1}}};
+  localparam int unsigned STEP_WIDE_W = ERR_W + DFE_ERR_SHIFT + 2;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_LANES = DFE_LANES / HALVES;
+  localparam logic [DFE_GROUP_W-1:0] LAST_GROUP = DFE_GROUP_W'(DFE_GROUPS - 1);
+
+  typedef logic signed [DFE_COEF_W:0] coef_wide_t;
+  typedef logic signed [STEP_WIDE_W-1:0] step_wide_t;
+  typedef logic signed [DFE_TERM_W-1:0] term_t;
+  typedef logic signed [DFE_QUAD_W-1:0] quad_t;
+
+  function automatic dfe_coef_t step_coef(dfe_coef_t coef, logic plus, dfe_step_t step);
+    coef_wide_t total;
+    total = plus ? coef_wide_t'(coef) + coef_wide_t'(step) : coef_wide_t'(coef) - coef_wide_t'(step);
+    if (total > coef_wide_t'(COEF_MAX)) begin
+      return COEF_MAX;
+    end else if (total < coef_wide_t'(COEF_MIN)) begin
+      return COEF_MIN;
+    end
+    return dfe_coef_t'(total);
+  endfunction
+
+  // Only the positive end can overflow, since the rounding adds
+  function automatic pre_coef_t round_export(dfe_coef_t coef);
+    pre_coef_t upper;
+    upper = coef[DFE_COEF_W-1:EXPORT_SHIFT];
+    if (coef[EXPORT_SHIFT-1] && (upper == EXPORT_MAX)) begin
+      return EXPORT_MAX;
+    end
+    return upper + pre_coef_t'(coef[EXPORT_SHIFT-1]);
+  endfunction
+
+  // Decode the slot strobes one slot ahead
+  logic dfe_update_slot_q;
+  logic dfe_sum_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_update_slot_q <= 1'b0;
+      dfe_sum_start_q   <= 1'b0;
+    end else begin
+      dfe_update_slot_q <= frame_i.last;
+      dfe_sum_start_q   <= (frame_i.slot == DFE_SUM_SLOT - slot_t'(1));
+    end
+  end
+
+  // Shift each decision in, newest at bit 0
+  logic [DFE_HIST-1:0] dfe_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_hist_q <= '0;
+    end else if (clear_i) begin
+      dfe_hist_q <= '0;
+    end else if (dec_i.valid) begin
+      dfe_hist_q <= {dfe_hist_q[DFE_HIST-2:0], dec_i.plus};
+    end
+  end
+
+  // Form D_b from e(n) and decide on the update in frame n
+  step_wide_t step_scaled;
+  step_wide_t step_half;
+  step_wide_t step_shifted;
+  dfe_step_t  dfe_step_q;
+  logic       dfe_pending_q;
+
+  assign step_scaled = step_wide_t'(e_i) <<< DFE_ERR_SHIFT;
+  assign step_half = step_wide_t'(1) <<< (mu_shift_i - 1'b1);
+  assign step_shifted = (step_scaled + step_half) >>> mu_shift_i;
+
+  // mu_b is at least 6, so D_b fits in 16 bits
+  logic unused_step;
+
+  assign unused_step = ^step_shifted[STEP_WIDE_W-1:DFE_STEP_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_step_q <= '0;
+    end else if (clear_i) begin
+      dfe_step_q <= '0;
+    end else if (dec_i.valid) begin
+      dfe_step_q <= dfe_step_t'(step_shifted);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_pending_q <= 1'b0;
+    end else if (clear_i || dfe_update_slot_q) begin
+      dfe_pending_q <= 1'b0;
+    end else if (dec_i.valid) begin
+      dfe_pending_q <= adapt_i && !dec_i.data;
+    end
+  end
+
+  // Decode the coefficient window
+  logic                      coef_hit;
+  logic                      coef_index_ok;
+  logic                      coef_err;
+  logic                      coef_wr;
+  logic      [DFE_TAP_W-1:0] coef_tap;
+  dfe_coef_t                 coef_wdata;
+  dfe_coef_t                 coef_rdata;
+
+  assign coef_hit = coef_req_i.valid && (coef_req_i.space == CS_DFE);
+  assign coef_index_ok = (coef_req_i.index < COEF_INDEX_W'(DFE_TAPS));
+  assign coef_err = clear_i || !coef_index_ok;
+  assign coef_wr = coef_hit && coef_req_i.write && !coef_err;
+  assign coef_tap = coef_req_i.index[DFE_TAP_W-1:0];
+  assign coef_wdata = dfe_coef_t'(coef_req_i.wdata[DFE_COEF_W-1:0]);
+
+  // Update every tap in slot 0 of frame n + 1; a window write of the same
+  // tap in that cycle is kept
+  dfe_coef_t [DFE_TAPS-1:0] dfe_coef_q;
+  pre_coef_t [DFE_TAPS-1:0] dfe_export_q;
+  dfe_coef_t [DFE_TAPS-1:0] coef_d;
+  logic      [DFE_TAPS-1:0] coef_en;
+  logic                     update_en;
+
+  assign update_en = dfe_update_slot_q && dfe_pending_q && !snap_i;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DFE_TAPS; k++) begin
+      if (coef_wr && (coef_tap == DFE_TAP_W'(k))) begin
+        coef_en[k] = 1'b1;
+        coef_d[k]  = coef_wdata;
+      end else begin
+        coef_en[k] = update_en;
+        coef_d[k]  = step_coef(dfe_coef_q[k], dfe_hist_q[k+1], dfe_step_q);
+      end
+    end
+  end
+
+  // Keep the export view in step with each coefficient
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_coef_q   <= '0;
+      dfe_export_q <= '0;
+    end else if (clear_i) begin
+      dfe_coef_q   <= '0;
+      dfe_export_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < DFE_TAPS; k++) begin
+        if (coef_en[k]) begin
+          dfe_coef_q[k]   <= coef_d[k];
+          dfe_export_q[k] <= round_export(coef_d[k]);
+        end
+      end
+    end
+  end
+
+  assign export_o   = dfe_export_q;
+
+  // Read the window
+  assign coef_rdata = dfe_coef_q[coef_tap];
+
+  always_comb begin
+    coef_rsp_o = '0;
+    if (coef_hit) begin
+      coef_rsp_o.done = 1'b1;
+      coef_rsp_o.err  = coef_err;
+      if (!coef_err && !coef_req_i.write) begin
+        coef_rsp_o.rdata = {{(DATA_W - DFE_COEF_W) {coef_rdata[DFE_COEF_W-1]}}, coef_rdata};
+      end
+    end
+  end
+
+  // Walk the groups of eight taps in slots 8 to 15
+  logic                   sum_busy_q;
+  logic [DFE_GROUP_W-1:0] sum_group_q;
+  logic                   sum_last;
+
+  assign sum_last = sum_busy_q && (sum_group_q == LAST_GROUP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_busy_q  <= 1'b0;
+      sum_group_q <= '0;
+    end else if (clear_i) begin
+      sum_busy_q  <= 1'b0;
+      sum_group_q <= '0;
+    end else if (dfe_sum_start_q) begin
+      sum_busy_q  <= 1'b1;
+      sum_group_q <= '0;
+    end else if (sum_busy_q) begin
+      sum_busy_q  <= !sum_last;
+      sum_group_q <= sum_group_q + 1'b1;
+    end
+  end
+
+  // Sign each term b_k a(n - k); tap k of S(n) meets the newest decision
+  // a(n - 1) at history bit k - 1
+  term_t [DFE_LANES-1:0] term_d;
+  term_t [DFE_LANES-1:0] sum_term_s1;
+  logic                  sum_valid_s1;
+  logic                  sum_first_s1;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DFE_LANES; i++) begin
+      int unsigned k;
+      k = DFE_LANES * int'(sum_group_q) + i;
+      term_d[i] = dfe_hist_q[k] ? term_t'(dfe_coef_q[k]) : -term_t'(dfe_coef_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_s1 <= 1'b0;
+      sum_first_s1 <= 1'b0;
+    end else if (clear_i) begin
+      sum_valid_s1 <= 1'b0;
+      sum_first_s1 <= 1'b0;
+    end else begin
+      sum_valid_s1 <= sum_busy_q;
+      sum_first_s1 <= sum_busy_q && (sum_group_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_term_s1 <= '0;
+    end else if (sum_busy_q) begin
+      sum_term_s1 <= term_d;
+    end
+  end
+
+  // Add each half of the group
+  quad_t [HALVES-1:0] quad_d;
+  quad_t [HALVES-1:0] sum_quad_s2;
+  logic               sum_valid_s2;
+  logic               sum_first_s2;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      quad_d[h] = '0;
+      for (int unsigned i = 0; i < HALF_LANES; i++) begin
+        quad_d[h] = quad_d[h] + quad_t'(sum_term_s1[HALF_LANES*h+i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_s2 <= 1'b0;
+      sum_first_s2 <= 1'b0;
+    end else if (clear_i) begin
+      sum_valid_s2 <= 1'b0;
+      sum_first_s2 <= 1'b0;
+    end else begin
+      sum_valid_s2 <= sum_valid_s1;
+      sum_first_s2 <= sum_first_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_quad_s2 <= '0;
+    end else if (sum_valid_s1) begin
+      sum_quad_s2 <= quad_d;
+    end
+  end
+
+  // Accumulate; S(n) is complete at the edge that ends slot 17
+  dfe_sum_t group_sum;
+  dfe_sum_t dfe_sum_q;
+
+  assign group_sum = dfe_sum_t'(sum_quad_s2[0]) + dfe_sum_t'(sum_quad_s2[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_sum_q <= '0;
+    end else if (clear_i) begin
+      dfe_sum_q <= '0;
+    end else if (sum_valid_s2) begin
+      dfe_sum_q <= sum_first_s2 ? group_sum : dfe_sum_q + group_sum;
+    end
+  end
+
+  assign sum_o = dfe_sum_q;
+
+endmodule
