@@ -32,6 +32,10 @@ rtl/ctl/mz_frame_timer.sv
 rtl/ctl/mz_apb_slave.sv
 rtl/ctl/mz_regs.sv
 rtl/ctl/mz_adapt_regs.sv
+rtl/ctl/mz_monitor.sv
+rtl/ctl/mz_seq.sv
+rtl/ctl/mz_snapshot.sv
+rtl/ctl/mz_seq_regs.sv
 rtl/ctl/mz_pair_regs.sv
 rtl/ctl/mz_ctl.sv
 rtl/mz_pair.sv

@@ -14,7 +14,7 @@ bind mz_ec mz_ec_checker #(.LANES(LANES)) u_ec_checker (.*);
 bind mz_nlms mz_nlms_checker #(.DIV_W(DIV_W)) u_nlms_checker (.*);
 bind mz_rx mz_rx_checker u_rx_checker (.*);
 bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
-bind mz_pair_regs mz_ctl_checker #(.RX_INDEX_PRESENT(RX_INDEX_PRESENT)) u_ctl_checker (.*);
+bind mz_pair_regs mz_ctl_checker u_ctl_checker (.*);
 
 // Run the proved schedule, divisor and update properties in simulation too
 bind mz_ec mz_ec_schedule_props u_schedule_props (

@@ -2,9 +2,7 @@
 module mz_ctl_checker
   import mz_pkg::*;
   import mz_ctl_pkg::*;
-#(
-    parameter bit RX_INDEX_PRESENT = 1'b0
-) (
+(
     input logic                                     clk_i,
     input logic                                     rst_ni,
     input frame_t                                   frame_i,
@@ -89,12 +87,9 @@ module mz_ctl_checker
   assert property (tx_index_pending_q && !boundary && !cmd[CMD_RESET] |=> tx_index_pending_q)
   else $error("indexed commit left between frame boundaries");
 
-  if (!RX_INDEX_PRESENT) begin : gen_rx_absent
-    a_rx_index_held :
-    assert property (rx_index_pending_q && !(boundary && commit_due) && !cmd[CMD_RESET] |=>
-        rx_index_pending_q)
-    else $error("receive half of the indexed commit left without a receiver");
-  end
+  a_rx_index_held :
+  assert property (rx_index_pending_q && !boundary && !cmd[CMD_RESET] |=> rx_index_pending_q)
+  else $error("receive half of the indexed commit left between frame boundaries");
 
   a_marker_range :
   assert property (marker_count_q <= MARKER_BITS)
@@ -156,13 +151,14 @@ module mz_ctl_checker
   assert property (cfg_o.shp_swap_req |=> !cfg_o.shp_swap_req)
   else $error("shaper swap request longer than one cycle");
 
+  // The sequencer's load at a boundary may meet a PRE_LOAD written in slot 0
   a_load_pulse :
-  assert property (cfg_o.pre_load_req |=> !cfg_o.pre_load_req)
+  assert property (cfg_o.pre_load_req && !boundary |=> !cfg_o.pre_load_req)
   else $error("precoder load request longer than one cycle");
 
   // Adaptive unit configuration
   a_adapt_at_boundary :
-  assert property (!boundary |=> $stable(adapt_cfg_o))
+  assert property (!boundary |=> $stable(adapt_cfg_o) || in_reset)
   else $error("adaptive configuration changed inside a frame");
 
   a_adapt_ranges :

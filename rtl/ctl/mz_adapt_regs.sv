@@ -15,6 +15,8 @@ module mz_adapt_regs
     input  logic         count_clear_i,
     input  ec_count_t    ec_count_i,
     input  nlms_status_t nlms_status_i,
+    input  logic         guard_i,
+    input  logic         snap_ec_i,
     output logic         mapped_o,
     output logic         ro_o,
     output logic         wr_err_o,
@@ -290,10 +292,10 @@ module mz_adapt_regs
     end
   end
 
-  // Drive the adaptive units. Guards and snapshots come with the sequencer.
+  // Drive the adaptive units
   assign cfg_o.freeze     = freeze_active_q;
-  assign cfg_o.guard      = 1'b0;
-  assign cfg_o.snap_ec    = 1'b0;
+  assign cfg_o.guard      = guard_i;
+  assign cfg_o.snap_ec    = snap_ec_i;
   assign cfg_o.leak_shift = active_q.leak_shift;
   assign cfg_o.eps        = active_q.eps;
   assign cfg_o.mu_track   = active_q.mu_track;

@@ -51,9 +51,6 @@ module mz_ctl
 
   frame_t      [ FRAME_COPIES-1:0] timer_frames;
   frame_t                          timer_frame;
-  logic        [    NUM_PAIRS-1:0] pair_signal_lost;
-  data_index_t [    NUM_PAIRS-1:0] pair_rx_data_index;
-  logic                            unused_pair_inputs;
   logic        [FRAME_COUNT_W-1:0] timer_frame_count;
   reg_req_t                        apb_regs_req;
   reg_rsp_t                        regs_apb_rsp;
@@ -96,22 +93,21 @@ module mz_ctl
       .NUM_PAIRS(NUM_PAIRS),
       .LANES    (LANES)
   ) u_regs (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .boundary_i        (timer_frame.last),
-      .frame_count_i     (timer_frame_count),
-      .req_i             (apb_regs_req),
-      .rsp_o             (regs_apb_rsp),
-      .pair_req_o        (regs_pair_req),
-      .pair_rsp_i        (pair_regs_rsp),
-      .pair_state_i      (pair_regs_state),
-      .pair_state_next_i (pair_regs_state_next),
-      .pair_signal_lost_i(pair_signal_lost),
-      .pair_irq_i        (pair_regs_irq),
-      .role_o            (regs_pair_role),
-      .pll_ref_pair_o    (pll_ref_pair_o),
-      .pll_ref_hold_o    (pll_ref_hold_o),
-      .irq_o             (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .boundary_i       (timer_frame.last),
+      .frame_count_i    (timer_frame_count),
+      .req_i            (apb_regs_req),
+      .rsp_o            (regs_apb_rsp),
+      .pair_req_o       (regs_pair_req),
+      .pair_rsp_i       (pair_regs_rsp),
+      .pair_state_i     (pair_regs_state),
+      .pair_state_next_i(pair_regs_state_next),
+      .pair_irq_i       (pair_regs_irq),
+      .role_o           (regs_pair_role),
+      .pll_ref_pair_o   (pll_ref_pair_o),
+      .pll_ref_hold_o   (pll_ref_hold_o),
+      .irq_o            (irq_o)
   );
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : gen_pair
@@ -120,43 +116,39 @@ module mz_ctl
                               pair_ec_coef_rsp_i[p] | pair_rx_coef_rsp_i[p] |
                               pair_tcs_coef_rsp_i[p];
 
-    // Loss of signal waits for the sequencer
-    assign pair_signal_lost[p]   = 1'b0;
-    assign pair_rx_data_index[p] = pair_tcs_status_i[p].rx_data_index;
-    assign pair_frame_o[p]       = timer_frames[p+1];
-    assign pair_rx_cfg_o[p]      = '0;
+    assign pair_frame_o[p] = timer_frames[p+1];
 
     mz_pair_regs #(
-        .LANES           (LANES),
-        .SPACES_BUILT    (COEF_SPACES_BUILT),
-        .RX_INDEX_PRESENT(1'b0)
+        .LANES       (LANES),
+        .SPACES_BUILT(COEF_SPACES_BUILT)
     ) u_pair_regs (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .frame_i        (timer_frame),
-        .role_i         (regs_pair_role),
-        .req_i          (regs_pair_req[p]),
-        .rsp_o          (pair_regs_rsp[p]),
-        .cfg_o          (pair_cfg_o[p]),
-        .state_next_o   (pair_regs_state_next[p]),
-        .coef_req_o     (pair_coef_req_o[p]),
-        .coef_rsp_i     (pair_coef_rsp[p]),
-        .tx_status_i    (pair_tx_status_i[p]),
-        .shp_status_i   (pair_shp_status_i[p]),
-        .fifo_status_i  (pair_fifo_status_i[p]),
-        .event_i        (pair_event_i[p]),
-        .signal_lost_i  (pair_signal_lost[p]),
-        .rx_data_index_i(pair_rx_data_index[p]),
-        .ec_count_i     (pair_ec_count_i[p]),
-        .nlms_status_i  (pair_nlms_status_i[p]),
-        .adapt_cfg_o    (pair_adapt_cfg_o[p]),
-        .irq_o          (pair_regs_irq[p])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .frame_i      (timer_frame),
+        .role_i       (regs_pair_role),
+        .req_i        (regs_pair_req[p]),
+        .rsp_o        (pair_regs_rsp[p]),
+        .cfg_o        (pair_cfg_o[p]),
+        .state_next_o (pair_regs_state_next[p]),
+        .coef_req_o   (pair_coef_req_o[p]),
+        .coef_rsp_i   (pair_coef_rsp[p]),
+        .tx_status_i  (pair_tx_status_i[p]),
+        .shp_status_i (pair_shp_status_i[p]),
+        .fifo_status_i(pair_fifo_status_i[p]),
+        .event_i      (pair_event_i[p]),
+        .ec_count_i   (pair_ec_count_i[p]),
+        .nlms_status_i(pair_nlms_status_i[p]),
+        .rx_status_i  (pair_rx_status_i[p]),
+        .tcs_status_i (pair_tcs_status_i[p]),
+        .tcs_event_i  (pair_tcs_event_i[p]),
+        .residual_i   (pair_residual_i[p]),
+        .err_i        (pair_err_i[p]),
+        .adapt_cfg_o  (pair_adapt_cfg_o[p]),
+        .rx_cfg_o     (pair_rx_cfg_o[p]),
+        .irq_o        (pair_regs_irq[p])
     );
 
     assign pair_regs_state[p] = pair_cfg_o[p].state;
   end
-
-  assign unused_pair_inputs = ^{pair_rx_status_i, pair_tcs_status_i, pair_tcs_event_i,
-                               pair_residual_i, pair_err_i};
 
 endmodule

@@ -3,9 +3,8 @@ module mz_pair_regs
   import mz_pkg::*;
   import mz_ctl_pkg::*;
 #(
-    parameter int unsigned LANES            = 16,
-    parameter space_mask_t SPACES_BUILT     = COEF_SPACES_BUILT,
-    parameter bit          RX_INDEX_PRESENT = 1'b0
+    parameter int unsigned LANES        = 16,
+    parameter space_mask_t SPACES_BUILT = COEF_SPACES_BUILT
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -21,11 +20,15 @@ module mz_pair_regs
     input  shp_status_t  shp_status_i,
     input  fifo_status_t fifo_status_i,
     input  pair_event_t  event_i,
-    input  logic         signal_lost_i,
-    input  data_index_t  rx_data_index_i,
     input  ec_count_t    ec_count_i,
     input  nlms_status_t nlms_status_i,
+    input  rx_status_t   rx_status_i,
+    input  tcs_status_t  tcs_status_i,
+    input  tcs_event_t   tcs_event_i,
+    input  rx_residual_t residual_i,
+    input  tcs_err_t     err_i,
     output adapt_cfg_t   adapt_cfg_o,
+    output rx_cfg_t      rx_cfg_o,
     output logic         irq_o
 );
 
@@ -44,6 +47,7 @@ module mz_pair_regs
   irq_t                             irq_enable_q;
 
   // Active copies
+  logic                             manual_q;
   pair_state_e                      state_q;
   bits_t                            tx_bits_q;
   bits_t                            rx_bits_q;
@@ -112,6 +116,9 @@ module mz_pair_regs
   logic                             reset_req;
   logic                             in_reset_d;
   logic                             state_change;
+  logic                             manual_commit;
+  logic                             rate_load;
+  data_index_t                      rx_data_index;
 
   irq_t                             irq_event;
   logic          [    COUNTERS-1:0] count_event;
@@ -132,11 +139,30 @@ module mz_pair_regs
   logic                             adapt_wr_err;
   word_t                            adapt_rdata;
 
-  logic                             unused_slot;
+  // Sequencer, snapshot and monitor registers
+  logic                             seq_mapped;
+  logic                             seq_ro;
+  logic                             seq_wr_err;
+  word_t                            seq_rdata;
+  logic                             seq_move;
+  pair_state_e                      seq_state;
+  logic                             seq_fail;
+  logic                             seq_lost;
+  logic                             seq_export_load;
+  logic                             seq_pre_load;
+  logic                             seq_guard;
+  snap_sel_t                        snap_hold;
+  snap_sel_t                        snap_wait;
+  logic                             snap_in_force;
+  logic                             snap_req_pending;
+  logic                             snap_release_pending;
+  logic          [   FFE_TAP_W-1:0] ffe_ref_tap;
+  logic                             coef_snap_wait;
+  logic                             coef_ref_tap;
 
   assign offset = req_i.offset;
   assign boundary = frame_i.last;
-  assign unused_slot = ^{frame_i.slot, event_i.ack_sent};
+  assign rx_data_index = tcs_status_i.rx_data_index;
 
   // Split the window, registers below the first coefficient window
   assign coef_sel = (offset >= coef_base(CS_PRE_STAGE));
@@ -154,8 +180,7 @@ module mz_pair_regs
     status_word[STATUS_RX_BITS_LSB+:BITS_W] = rx_bits_q;
     status_word[STATUS_SHP_BANK_BIT] = shp_status_i.bank;
     status_word[STATUS_IN_RESET_BIT] = in_reset_q;
-    // Snapshots are not built, so none is ever requested or in force
-    status_word[STATUS_SNAP_IN_FORCE_BIT] = 1'b0;
+    status_word[STATUS_SNAP_IN_FORCE_BIT] = snap_in_force;
     status_word[STATUS_DAC_STARTED_BIT] = fifo_status_i.dac_started;
     status_word[STATUS_ADC_STARTED_BIT] = fifo_status_i.adc_started;
     status_word[STATUS_TX_DATA_BIT] = tx_status_i.tx_data;
@@ -166,8 +191,8 @@ module mz_pair_regs
     cmd_word[CMD_SHP_SWAP] = shp_status_i.swap_pending;
     cmd_word[CMD_PRE_LOAD] = tx_status_i.pre_load_pending;
     cmd_word[CMD_RESET] = reset_pending_q;
-    cmd_word[CMD_SNAP_REQ] = 1'b0;
-    cmd_word[CMD_SNAP_RELEASE] = 1'b0;
+    cmd_word[CMD_SNAP_REQ] = snap_req_pending;
+    cmd_word[CMD_SNAP_RELEASE] = snap_release_pending;
   end
 
   // Decode registers
@@ -208,17 +233,23 @@ module mz_pair_regs
         reg_rdata = word_t'(irq_enable_q);
       end
       OFS_TX_DATA_INDEX:   reg_rdata = tx_status_i.tx_data_index;
-      OFS_RX_DATA_INDEX:   reg_rdata = rx_data_index_i;
+      OFS_RX_DATA_INDEX:   reg_rdata = rx_data_index;
       OFS_CNT_TX_UNDERRUN: reg_rdata = count_q[COUNT_TX_UNDERRUN];
       OFS_CNT_RX_OVERRUN:  reg_rdata = count_q[COUNT_RX_OVERRUN];
       OFS_CNT_DAC_UNDER:   reg_rdata = count_q[COUNT_DAC_UNDER];
       OFS_CNT_ADC_OVER:    reg_rdata = count_q[COUNT_ADC_OVER];
       OFS_CNT_ADC_UNDER:   reg_rdata = count_q[COUNT_ADC_UNDER];
       default: begin
-        reg_mapped    = adapt_mapped;
-        reg_ro        = adapt_ro;
-        reg_range_err = adapt_wr_err;
-        reg_rdata     = adapt_rdata;
+        if (adapt_mapped) begin
+          reg_ro        = adapt_ro;
+          reg_range_err = adapt_wr_err;
+          reg_rdata     = adapt_rdata;
+        end else begin
+          reg_mapped    = seq_mapped;
+          reg_ro        = seq_ro;
+          reg_range_err = seq_wr_err;
+          reg_rdata     = seq_rdata;
+        end
       end
     endcase
   end
@@ -246,12 +277,24 @@ module mz_pair_regs
     end
   end
 
+  // The first good export frame writes both copies of RX_BITS, over an
+  // APB write of RATE in the same cycle
+  assign rate_load = tcs_event_i.rate_load & ~in_reset_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_bits_stage_q <= BITS_RESET;
-      rx_bits_stage_q <= BITS_RESET;
     end else if (rate_wr) begin
       tx_bits_stage_q <= wdata_tx_bits;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_bits_stage_q <= BITS_RESET;
+    end else if (rate_load) begin
+      rx_bits_stage_q <= tcs_status_i.far_bits;
+    end else if (rate_wr) begin
       rx_bits_stage_q <= wdata_rx_bits;
     end
   end
@@ -280,7 +323,8 @@ module mz_pair_regs
   assign manual_stage_d = mode_wr ? req_i.wdata[MODE_MANUAL_BIT] : manual_stage_q;
   assign state_stage_d = mode_wr ? pair_state_e'(wdata_state) : state_stage_q;
   assign tx_bits_stage_d = rate_wr ? wdata_tx_bits : tx_bits_stage_q;
-  assign rx_bits_stage_d = rate_wr ? wdata_rx_bits : rx_bits_stage_q;
+  assign rx_bits_stage_d = rate_load ? tcs_status_i.far_bits :
+                           rate_wr ? wdata_rx_bits : rx_bits_stage_q;
 
   // Hold the pair in reset from the write until the clearing frame ends.
   // Frame 0 after the global reset is a clearing frame.
@@ -314,15 +358,27 @@ module mz_pair_regs
     end
   end
 
-  // Set the state. A commit with MANUAL set forces it. With MANUAL clear
-  // the sequencer sets it, and as the sequencer is not built the state
-  // stays as it is.
+  // Load MANUAL with the commit, kept through a pair reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      manual_q <= 1'b0;
+    end else if (commit_now) begin
+      manual_q <= manual_stage_d;
+    end
+  end
+
+  // Set the state. A commit with MANUAL set forces it, otherwise the
+  // sequencer moves it.
+  assign manual_commit = commit_now & manual_stage_d;
+
   always_comb begin
     state_d = state_q;
     if (in_reset_d) begin
       state_d = ST_IDLE;
-    end else if (commit_now && manual_stage_d) begin
+    end else if (manual_commit) begin
       state_d = state_stage_d;
+    end else if (seq_move) begin
+      state_d = seq_state;
     end
   end
 
@@ -382,8 +438,8 @@ module mz_pair_regs
                          (tx_status_i.tx_data | marker_last)));
 
   // Load each half of an indexed commit for its DATA symbol, a request in
-  // the boundary cycle included. The receiver is not built, so the receive
-  // half stays pending.
+  // the boundary cycle included. The receiver shows the index of its next
+  // DATA symbol, which is zero outside data mode.
   //
   // The next index is the shown one plus one, or zero. Compare the shown
   // index with the target less one, kept in registers, so that no increment
@@ -393,15 +449,15 @@ module mz_pair_regs
       (tx_status_i.tx_data_index == commit_index_prev_q) : commit_index_zero_q;
   assign tx_target_hit = tx_status_i.tx_data ?
       (tx_status_i.tx_data_index == index_target_prev_q) : index_target_zero_q;
-  assign rx_commit_index_hit = (rx_data_index_i == commit_index_q);
-  assign rx_target_hit = (rx_data_index_i == index_target_q);
+  assign rx_commit_index_hit = (rx_data_index == commit_index_q);
+  assign rx_target_hit = (rx_data_index == index_target_q);
   assign index_tx_bits = cmd[CMD_COMMIT_AT_INDEX] ? tx_bits_stage_q : index_tx_bits_q;
   assign index_rx_bits = cmd[CMD_COMMIT_AT_INDEX] ? rx_bits_stage_q : index_rx_bits_q;
   assign tx_index_req = tx_index_pending_q | cmd[CMD_COMMIT_AT_INDEX];
   assign rx_index_req = rx_index_pending_q | cmd[CMD_COMMIT_AT_INDEX];
   assign tx_index_hit = boundary & tx_index_req & tx_next_data &
                         (cmd[CMD_COMMIT_AT_INDEX] ? tx_commit_index_hit : tx_target_hit);
-  assign rx_index_hit = RX_INDEX_PRESENT & boundary & rx_index_req &
+  assign rx_index_hit = boundary & rx_index_req &
                         (cmd[CMD_COMMIT_AT_INDEX] ? rx_commit_index_hit : rx_target_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,6 +487,8 @@ module mz_pair_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_bits_q <= BITS_RESET;
+    end else if (rate_load) begin
+      rx_bits_q <= tcs_status_i.far_bits;
     end else if (commit_now) begin
       rx_bits_q <= rx_bits_stage_d;
     end else if (rx_index_hit) begin
@@ -446,9 +504,8 @@ module mz_pair_regs
     irq_event[IRQ_DAC_UNDER] = event_i.dac_under & ~in_reset_q;
     irq_event[IRQ_TX_UNDERRUN] = event_i.tx_underrun & ~in_reset_q;
     irq_event[IRQ_RX_OVERRUN] = event_i.rx_overrun & ~in_reset_q;
-    // Only the sequencer raises FAIL, and it is not built
-    irq_event[IRQ_FAIL] = 1'b0;
-    irq_event[IRQ_SIGNAL_LOST] = signal_lost_i & (state_q == ST_DATA);
+    irq_event[IRQ_FAIL] = seq_fail;
+    irq_event[IRQ_SIGNAL_LOST] = seq_lost;
     irq_event[IRQ_STATE_CHANGE] = state_change;
     irq_event[IRQ_SATURATION] = event_i.saturation & ~in_reset_q;
 
@@ -505,11 +562,58 @@ module mz_pair_regs
       .count_clear_i(count_clear),
       .ec_count_i   (ec_count_i),
       .nlms_status_i(nlms_status_i),
+      .guard_i      (seq_guard),
+      .snap_ec_i    (snap_hold[SNAP_EC_BIT]),
       .mapped_o     (adapt_mapped),
       .ro_o         (adapt_ro),
       .wr_err_o     (adapt_wr_err),
       .rdata_o      (adapt_rdata),
       .cfg_o        (adapt_cfg_o)
+  );
+
+  mz_seq_regs u_seq_regs (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .frame_i               (frame_i),
+      .offset_i              (offset),
+      .wdata_i               (req_i.wdata),
+      .wr_i                  (reg_wr),
+      .commit_i              (commit_now),
+      .count_clear_i         (count_clear),
+      .in_reset_i            (in_reset_q),
+      .in_reset_d_i          (in_reset_d),
+      .override_i            (in_reset_d | manual_commit),
+      .role_i                (role_i),
+      .manual_i              (manual_q),
+      .state_i               (state_q),
+      .state_d_i             (state_d),
+      .snap_req_i            (cmd[CMD_SNAP_REQ]),
+      .snap_release_i        (cmd[CMD_SNAP_RELEASE]),
+      .tx_data_i             (tx_status_i.tx_data),
+      .ack_sent_i            (event_i.ack_sent & ~in_reset_q),
+      .rx_status_i           (rx_status_i),
+      .tcs_status_i          (tcs_status_i),
+      .tcs_event_i           (tcs_event_i),
+      .residual_i            (residual_i),
+      .err_i                 (err_i),
+      .mapped_o              (seq_mapped),
+      .ro_o                  (seq_ro),
+      .wr_err_o              (seq_wr_err),
+      .rdata_o               (seq_rdata),
+      .move_o                (seq_move),
+      .move_state_o          (seq_state),
+      .fail_o                (seq_fail),
+      .lost_o                (seq_lost),
+      .export_load_o         (seq_export_load),
+      .pre_load_o            (seq_pre_load),
+      .guard_o               (seq_guard),
+      .snap_hold_o           (snap_hold),
+      .snap_wait_o           (snap_wait),
+      .snap_in_force_o       (snap_in_force),
+      .snap_req_pending_o    (snap_req_pending),
+      .snap_release_pending_o(snap_release_pending),
+      .ffe_ref_tap_o         (ffe_ref_tap),
+      .rx_cfg_o              (rx_cfg_o)
   );
 
   // Decode the coefficient windows
@@ -530,13 +634,22 @@ module mz_pair_regs
 
   assign coef_ro = (coef_space == CS_PRE_ACTIVE);
 
+  // The reference tap of the equalizer is fixed by RX_FFE_REF
+  assign coef_ref_tap = (coef_space == CS_FFE) & (coef_index == COEF_INDEX_W'(ffe_ref_tap));
+
+  // Hold back an access to a set whose snapshot is requested but not yet in
+  // force: any echo access, and reads of the equalizer and feedback sets
+  assign coef_snap_wait = ((coef_space == CS_EC) & snap_wait[SNAP_EC_BIT]) |
+                          (~req_i.write & (coef_space == CS_FFE) & snap_wait[SNAP_FFE_BIT]) |
+                          (~req_i.write & (coef_space == CS_DFE) & snap_wait[SNAP_DFE_BIT]);
+
   // Refuse what no unit may take: unmapped or unbuilt spaces, a read-only
   // bank or a pair in reset. A waiting access ends here too if the pair
   // enters reset. The units refuse writes to a bank in use themselves.
   assign coef_blocked = ~coef_mapped | ~SPACES_BUILT[coef_space] | in_reset_q |
-                        (req_i.write & coef_ro);
+                        (req_i.write & (coef_ro | coef_ref_tap));
 
-  assign coef_req_o.valid = req_i.valid & coef_sel & ~coef_blocked;
+  assign coef_req_o.valid = req_i.valid & coef_sel & ~coef_blocked & ~coef_snap_wait;
   assign coef_req_o.write = req_i.write;
   assign coef_req_o.space = coef_space;
   assign coef_req_o.index = coef_index;
@@ -565,10 +678,9 @@ module mz_pair_regs
   assign cfg_o.rx_bits      = rx_bits_q;
   assign cfg_o.in_reset     = in_reset_q;
   assign cfg_o.shp_swap_req = cmd[CMD_SHP_SWAP];
-  assign cfg_o.pre_load_req = cmd[CMD_PRE_LOAD];
-  // The sequencer is not built, so no export frame is acknowledged
-  assign cfg_o.export_load  = 1'b0;
-  assign cfg_o.export_ack   = 1'b0;
+  assign cfg_o.pre_load_req = cmd[CMD_PRE_LOAD] | seq_pre_load;
+  assign cfg_o.export_load  = seq_export_load;
+  assign cfg_o.export_ack   = tcs_status_i.hold_far;
 
   assign state_next_o       = state_d;
 

@@ -16,7 +16,6 @@ module mz_regs
     input  reg_rsp_t    [    NUM_PAIRS-1:0] pair_rsp_i,
     input  pair_state_e [    NUM_PAIRS-1:0] pair_state_i,
     input  pair_state_e [    NUM_PAIRS-1:0] pair_state_next_i,
-    input  logic        [    NUM_PAIRS-1:0] pair_signal_lost_i,
     input  logic        [    NUM_PAIRS-1:0] pair_irq_i,
     output role_e                           role_o,
     output ref_pair_t                       pll_ref_pair_o,
@@ -177,10 +176,9 @@ module mz_regs
     pair_usable_next = '0;
     pair_data        = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      pair_usable[p] = ~pair_signal_lost_i[p] & (pair_state_i[p] inside {[ST_FAR_TRAIN : ST_DATA]});
-      pair_usable_next[p] = ~pair_signal_lost_i[p] &
-          (pair_state_next_i[p] inside {[ST_FAR_TRAIN : ST_DATA]});
-      pair_data[p] = ~pair_signal_lost_i[p] & (pair_state_i[p] == ST_DATA);
+      pair_usable[p] = (pair_state_i[p] inside {[ST_FAR_TRAIN : ST_DATA]});
+      pair_usable_next[p] = (pair_state_next_i[p] inside {[ST_FAR_TRAIN : ST_DATA]});
+      pair_data[p] = (pair_state_i[p] == ST_DATA);
     end
   end
 
