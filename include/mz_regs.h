@@ -51,6 +51,10 @@
 #define MZ_IRQ_ENABLE          0x018u
 #define MZ_TX_DATA_INDEX       0x01Cu
 #define MZ_RX_DATA_INDEX       0x020u
+#define MZ_SEQ_CTRL            0x02Cu
+#define MZ_SNAP_SEL            0x030u
+#define MZ_SEQ_STATUS          0x034u
+#define MZ_SEQ_COUNT           0x038u
 #define MZ_CNT_TX_UNDERRUN     0x040u
 #define MZ_CNT_RX_OVERRUN      0x044u
 #define MZ_CNT_DAC_UNDER       0x048u
@@ -60,10 +64,14 @@
 /* Adaptive unit register offsets */
 #define MZ_CNT_EC_ACC_SAT      0x058u
 #define MZ_CNT_EC_COEF_SAT     0x05Cu
+#define MZ_CNT_EXPORT_GOOD     0x060u
+#define MZ_CNT_EXPORT_BAD      0x064u
+#define MZ_CNT_SIGNAL_LOST     0x068u
 #define MZ_EC_PROD_LAST        0x06Cu
 #define MZ_EC_UPD_LAST         0x070u
 #define MZ_EC_PROD_TOTAL       0x074u
 #define MZ_EC_UPD_TOTAL        0x078u
+#define MZ_EXPORT_STATUS       0x080u
 #define MZ_EC_STATUS           0x084u
 #define MZ_EC_CTRL             0x104u
 #define MZ_NLMS_LEAK           0x108u
@@ -82,6 +90,32 @@
 #define MZ_NLMS_G              0x134u
 #define MZ_RX_GAIN             0x140u
 #define MZ_RX_DC               0x144u
+#define MZ_RX_FFE_CTRL         0x148u
+#define MZ_RX_FFE_REF          0x14Cu
+#define MZ_RX_DFE_CTRL         0x150u
+#define MZ_RX_TIMING           0x154u
+#define MZ_RX_PHASE            0x158u
+#define MZ_RX_TIMING_INT       0x15Cu
+#define MZ_MON_CTRL            0x180u
+#define MZ_MON_PWR_D           0x184u
+#define MZ_MON_PWR_R           0x188u
+#define MZ_MON_PWR_E           0x18Cu
+#define MZ_MON_PWR_ED          0x190u
+#define MZ_MON_PM_GROWTH       0x194u
+#define MZ_SEQ_QUIET           0x1C0u
+#define MZ_SEQ_SEG2            0x1C4u
+#define MZ_SEQ_SEG3            0x1C8u
+#define MZ_SEQ_SEG4            0x1CCu
+#define MZ_SEQ_SEG5            0x1D0u
+#define MZ_SEQ_SEG(s)          (MZ_SEQ_SEG2 + 4u * ((unsigned)(s) - 2u))
+#define MZ_SEQ_GUARD           0x1D4u
+#define MZ_SEQ_EXPORT_TIMEOUT  0x1D8u
+#define MZ_SEQ_SILENCE_TIMEOUT 0x1DCu
+#define MZ_SEQ_ED_LEVEL        0x1E0u
+#define MZ_SEQ_ERLE_MIN        0x1E4u
+#define MZ_SEQ_MSE_MAX         0x1E8u
+#define MZ_SEQ_LOS_METRIC      0x1ECu
+#define MZ_SEQ_LOS_COUNT       0x1F0u
 
 /* MODE */
 #define MZ_MODE_MANUAL_SHIFT   0u
@@ -132,6 +166,49 @@
 #define MZ_STATUS_ADC_STARTED    (1u << 16)
 #define MZ_STATUS_TX_DATA        (1u << 17)
 
+/* SEQ_CTRL */
+#define MZ_SEQ_CTRL_ENABLE        (1u << 0)
+
+/* SNAP_SEL */
+#define MZ_SNAP_SEL_EC            (1u << 0)
+#define MZ_SNAP_SEL_FFE           (1u << 1)
+#define MZ_SNAP_SEL_DFE           (1u << 2)
+
+/* SEQ_STATUS */
+#define MZ_SEQ_STATUS_SEGMENT_SHIFT     0u
+#define MZ_SEQ_STATUS_SEGMENT_MASK      0x0000000Fu
+#define MZ_SEQ_STATUS_ONSET_WAIT        (1u << 4)
+#define MZ_SEQ_STATUS_ENERGY            (1u << 5)
+#define MZ_SEQ_STATUS_GUARD             (1u << 6)
+#define MZ_SEQ_STATUS_RX_DATA           (1u << 7)
+#define MZ_SEQ_STATUS_FAIL_CAUSE_SHIFT  8u
+#define MZ_SEQ_STATUS_FAIL_CAUSE_MASK   0x00000700u
+#define MZ_SEQ_STATUS_FFE_ON            (1u << 11)
+
+/* SEQ_STATUS.FAIL_CAUSE */
+#define MZ_FAIL_NONE              0u
+#define MZ_FAIL_SILENCE           1u
+#define MZ_FAIL_ERLE              2u
+#define MZ_FAIL_MSE               3u
+#define MZ_FAIL_EXPORT            4u
+
+/* SEQ_COUNT */
+#define MZ_SEQ_COUNT_MASK         0x000FFFFFu
+
+/* EXPORT_STATUS */
+#define MZ_EXPORT_STATUS_HOLD_FAR        (1u << 0)
+#define MZ_EXPORT_STATUS_FAR_ACK         (1u << 1)
+#define MZ_EXPORT_STATUS_FAR_MARKER      (1u << 2)
+#define MZ_EXPORT_STATUS_ACK_SENT        (1u << 3)
+#define MZ_EXPORT_STATUS_LOCKED          (1u << 4)
+#define MZ_EXPORT_STATUS_DEFRAMER_SHIFT  5u
+#define MZ_EXPORT_STATUS_DEFRAMER_MASK   0x00000060u
+#define MZ_EXPORT_STATUS_FAR_BITS_SHIFT  8u
+#define MZ_EXPORT_STATUS_FAR_BITS_MASK   0x00000700u
+#define MZ_DEFRAMER_SEARCH               0u
+#define MZ_DEFRAMER_RECEIVE              1u
+#define MZ_DEFRAMER_POSITION             2u
+
 /* EC_STATUS */
 #define MZ_EC_STATUS_GEAR_SHIFT   0u
 #define MZ_EC_STATUS_GEAR_MASK    0x00000003u
@@ -170,6 +247,68 @@
 #define MZ_RX_DC_SHIFT_MIN        8u
 #define MZ_RX_DC_SHIFT_MAX        24u
 #define MZ_RX_DC_SHIFT_RESET      16u
+
+/* Receiver: fields, ranges and reset values */
+#define MZ_RX_FFE_CTRL_REF_TAP_SHIFT  0u
+#define MZ_RX_FFE_CTRL_REF_TAP_MASK   0x0000001Fu
+#define MZ_RX_FFE_CTRL_MU_SHIFT_SHIFT 8u
+#define MZ_RX_FFE_CTRL_MU_SHIFT_MASK  0x00001F00u
+#define MZ_RX_FFE_CTRL_START_SHIFT    16u
+#define MZ_RX_FFE_CTRL_START_MASK     0xFFFF0000u
+#define MZ_RX_FFE_REF_TAP_RESET       10u
+#define MZ_RX_FFE_MU_SHIFT_MIN        2u
+#define MZ_RX_FFE_MU_SHIFT_MAX        24u
+#define MZ_RX_FFE_MU_SHIFT_RESET      10u
+#define MZ_RX_FFE_START_RESET         4096u
+#define MZ_RX_FFE_REF_MASK            0x00FFFFFFu
+#define MZ_RX_FFE_REF_RESET           0x040000u
+#define MZ_RX_DFE_MU_SHIFT_MASK       0x0000001Fu
+#define MZ_RX_DFE_MU_SHIFT_MIN        6u
+#define MZ_RX_DFE_MU_SHIFT_MAX        20u
+#define MZ_RX_DFE_MU_SHIFT_RESET      10u
+#define MZ_RX_TIMING_KP_SHIFT         0u
+#define MZ_RX_TIMING_KP_MASK          0x0000001Fu
+#define MZ_RX_TIMING_KI_SHIFT         8u
+#define MZ_RX_TIMING_KI_MASK          0x00001F00u
+#define MZ_RX_TIMING_I_EN             (1u << 16)
+#define MZ_RX_TIMING_GAIN_MAX         16u
+#define MZ_RX_TIMING_KP_RESET         12u
+#define MZ_RX_TIMING_KI_RESET         4u
+
+/* Monitors */
+#define MZ_MON_CTRL_MON_SHIFT_SHIFT   0u
+#define MZ_MON_CTRL_MON_SHIFT_MASK    0x0000001Fu
+#define MZ_MON_CTRL_ED_SHIFT_SHIFT    8u
+#define MZ_MON_CTRL_ED_SHIFT_MASK     0x00001F00u
+#define MZ_MON_SHIFT_MIN              4u
+#define MZ_MON_SHIFT_MAX              16u
+#define MZ_MON_SHIFT_RESET            10u
+#define MZ_MON_ED_SHIFT_MIN           2u
+#define MZ_MON_ED_SHIFT_MAX           12u
+#define MZ_MON_ED_SHIFT_RESET         6u
+#define MZ_MON_PM_GROWTH_MASK         0x00FFFFFFu
+
+/* Sequencer: fields, ranges and reset values */
+#define MZ_SEQ_LEN_MASK               0x000FFFFFu
+#define MZ_SEQ_LEN_MIN                1u
+#define MZ_SEQ_QUIET_RESET            2048u
+#define MZ_SEQ_SEG2_RESET             16384u
+#define MZ_SEQ_SEG3_RESET             16384u
+#define MZ_SEQ_SEG4_RESET             32768u
+#define MZ_SEQ_SEG5_RESET             32768u
+#define MZ_SEQ_GUARD_MASK             0x0000FFFFu
+#define MZ_SEQ_GUARD_RESET            1024u
+#define MZ_SEQ_EXPORT_TIMEOUT_RESET   65536u
+#define MZ_SEQ_SILENCE_TIMEOUT_RESET  524288u
+#define MZ_SEQ_ED_LEVEL_RESET         0x00010000u
+#define MZ_SEQ_ERLE_MIN_MASK          0x000FFFFFu
+#define MZ_SEQ_ERLE_MIN_RESET         31623u
+#define MZ_SEQ_MSE_MAX_RESET          0x00040000u
+#define MZ_SEQ_LOS_METRIC_MASK        0x00FFFFFFu
+#define MZ_SEQ_LOS_METRIC_RESET       0x019000u
+#define MZ_SEQ_LOS_COUNT_MASK         0x0000FFFFu
+#define MZ_SEQ_LOS_COUNT_MIN          1u
+#define MZ_SEQ_LOS_COUNT_RESET        256u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define MZ_IRQ_ADC_OVER        (1u << 0)
