@@ -152,7 +152,7 @@ not exist yet.
        left DATA.
      - serious
      - Fixed in the specification by loss-of-signal detection, which returns
-       the far end to SILENCE. Sequencer not built.
+       the far end to SILENCE. The sequencer implements it.
      - Planned: back-to-back pair reset of one end in DATA, both ends back in
        DATA
    * - A rate change lost payload bits because beats carried no bit count.

@@ -12,27 +12,27 @@ Features not yet built
 Item                                         Reason and present behaviour
 ============================================ ===================================================
 Equalizer and timing loop                    Specified in the receiver specification, not built.
-                                             ``pll_phase_o`` stays zero, the FFE window answers
-                                             with an error, and the echo canceller's filtered
-                                             symbols are tied to zero.
-Decision unit (feedback equalizer, slicers,  Specified, not built. The DFE window answers with an
-export receiver, receive payload FIFO)       error, the receive payload port stays idle, and the
+                                             ``pll_phase_o`` stays zero, and the echo canceller's
+                                             filtered symbols are tied to zero.
+Decision unit (feedback equalizer, slicers,  Specified, not built. The receive payload port
+export receiver, receive payload FIFO)       stays idle, and the
                                              slicer error into the step control is tied to zero,
                                              so the decision-directed echo update (full-duplex
                                              states) writes unchanged coefficients.
 Trellis decoder in the top level             The decoder is built and passes its unit testbench,
                                              but it is not yet instantiated in the decision unit.
-Sequencer, snapshots and monitors            Specified in the startup specification, not built.
-                                             With ``MODE.MANUAL`` clear a pair stays in IDLE, so
-                                             every state is set through ``MODE.MANUAL``. The
-                                             export acknowledge is zero. ``SNAP_REQ`` and
-                                             ``SNAP_RELEASE`` are accepted and have no effect.
-                                             The sequencer, monitor, timing, FFE, DFE and export
-                                             status registers are not mapped.
-Receive half of ``COMMIT_AT_INDEX``          Needs the receive DATA counter, so it stays pending
-                                             until a ``COMMIT`` or a reset.
-Loss of far-end signal                       Needs the receiver. The timing reference therefore
-                                             moves only on a pair reset or FAIL.
+Segment guards in manual mode                The guards are given only while the sequencer runs.
+                                             The startup specification gives them in manual mode
+                                             too, but the testbench passes no guard to the model,
+                                             so the echo tests that train in manual mode would
+                                             fail. The guard follows the specification once the
+                                             enable term is taken out of the guard output.
+FFE and DFE windows                          Mapped and passed to the receiver and decision unit,
+                                             which answer them once they are built. Until then
+                                             an access to them waits without end.
+Sequencer, snapshots and monitors            Built and checked by the unit's assertions only.
+                                             No top-level test drives a pair through the
+                                             sequence yet.
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 

@@ -44,6 +44,50 @@ symbols of ECHO_TRAIN, FAR_TRAIN and DUPLEX_TRAIN, and
 ``SEQ_STATUS.GUARD`` is set. ``SEQ_GUARD`` must be at least the round-trip
 delay of the loop plus the onset detection delay.
 
+Decisions at a frame boundary
+-----------------------------
+
+The sequencer decides a move at a frame boundary from the values held in
+slot 47 of the frame that ends there. These are the flags ``HOLD_FAR``,
+``FAR_ACK``, ``FAR_MARKER`` and ``RX_DATA``, the transmitter's
+``STATUS.TX_DATA`` and the monitors updated in slot 44. ``ACK_SENT`` counts
+as set from the cycle of the transmitter's pulse. Every setting is used as
+it is in force in the frame that ends, so a commit or a ``SEQ_CTRL`` write
+that takes effect at the boundary applies from the next decision on. For
+example, after ``SEQ_CTRL.ENABLE`` is written in frame k, the pair leaves
+IDLE at the end of frame k + 1. A pair reset or a commit with
+``MODE.MANUAL`` set at the same boundary wins over the move, and the move's
+entry loads are not made.
+
+The counts follow these rules, where symbol n is the symbol of the frame
+that ends:
+
+- A segment of length L ends at the boundary after the frame whose
+  ``SEQ_COUNT`` is L - 1. ``SEQ_COUNT`` counts in every mode, and it is 0
+  in the first frame after a pair reset.
+- The quiet count includes symbol n. The master moves at the boundary at
+  which the count reaches ``SEQ_QUIET``. The slave moves at the boundary
+  after its first symbol with energy that follows the reach.
+- The pair fails with cause 1 at the boundary after the frame whose
+  ``SEQ_COUNT`` is ``SEQ_SILENCE_TIMEOUT`` - 1, unless the quiet count has
+  reached ``SEQ_QUIET`` by then.
+- The export count is 0 in the first frame of DFE_EXPORT and increments in
+  every frame of DFE_EXPORT and SWITCHOVER. The pair fails with cause 4 at
+  the boundary after the frame whose export count is
+  ``SEQ_EXPORT_TIMEOUT`` - 1, unless it moves to DATA there.
+- The loss count includes symbol n, and the pair leaves DATA at the
+  boundary at which the count reaches ``SEQ_LOS_COUNT``.
+
+The guard of a frame is set when the state is ECHO_TRAIN, FAR_TRAIN or
+DUPLEX_TRAIN and ``SEQ_COUNT`` is below ``SEQ_GUARD``, so no guard is given
+with ``SEQ_GUARD`` at 0. ``SEQ_GUARD`` and ``RX_FFE_CTRL.START`` are taken
+as they are in force in the frame before, like every other setting.
+
+If the sequencer starts in a state that was set through ``MODE.MANUAL``, it
+takes the later segment of that state for its role, which is segment 4 for
+the master's ECHO_TRAIN and the slave's FAR_TRAIN, and segment 3 for the
+master's FAR_TRAIN and the slave's ECHO_TRAIN.
+
 Loops in each state
 -------------------
 
@@ -101,7 +145,8 @@ When the sequencer moves the pair into DFE_EXPORT, it loads the export bank
 with the feedback coefficients rounded to the precoder format,
 sat16((b_k + 2^7) >> 8), clears the flags ``HOLD_FAR``, ``FAR_ACK``,
 ``FAR_MARKER`` and ``ACK_SENT``, and the feedback equalizer holds from then
-on. The transmitter repeats export frames, and their acknowledge bit is
+on. ``ACK_SENT`` is also cleared when the pair enters DFE_EXPORT in manual
+mode. The transmitter repeats export frames, and their acknowledge bit is
 ``HOLD_FAR``, taken as the datapath specification describes. ``ACK_SENT`` is
 set at the end of the frame in which the last symbol of an export frame with
 the acknowledge set is sent.
@@ -165,10 +210,17 @@ PWR + ((V - PWR) >> K) with a rounding-down shift. V is min(v^2 >> 6,
 ``MON_PWR_E`` / 2^30 is the mean square slicer error, and during echo
 training the ratio ``MON_PWR_D`` / ``MON_PWR_R`` is the ERLE.
 
+The monitors take the phase-0 values dg_0(n) and residual_0(n) and the error
+e(n) given up to slot 40 of frame n. A value that is not given in a frame
+counts as zero.
+
 ``MON_PM_GROWTH`` is a 24-bit leaky average of the growth of the best path
 metric (receiver specification) in units of 2^-8, updated as
 A + ((growth x 2^8 - A) >> ``MON_SHIFT``) in data mode and cleared at
-receive DATA symbol 0.
+receive DATA symbol 0. The growth of symbol n must be given by slot 44 of
+frame n. A frame counts as in data mode when ``RX_DATA`` is set in slot 44.
+In the first such frame the average starts from zero, and outside data mode
+it holds.
 
 Snapshots
 ---------
@@ -183,7 +235,11 @@ coefficients, the pass of the previous frame, whose last rows are written in
 slots 0 to 4). A read of a selected set that is issued while the snapshot is
 requested but not yet in force waits until it is in force.
 ``PAIR_CMD.SNAP_RELEASE`` ends the hold at the next frame boundary, where
-``SNAP_IN_FORCE`` clears. The requests that can meet a snapshot are in the
+``SNAP_IN_FORCE`` clears. A release written while a request waits cancels
+the request. A request or release written in slot 47 takes effect at the
+boundary that ends that slot. Every access to the echo window waits while
+an echo snapshot is requested, as the echo canceller specification gives
+it, and only reads wait for the equalizer and feedback sets. The requests that can meet a snapshot are in the
 interface specification.
 
 Loss of the far-end signal
