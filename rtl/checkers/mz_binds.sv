@@ -1,7 +1,10 @@
 // Checker binds
 
 // Bind at file scope, so that the checkers are in place whatever the top
-bind mz_tx mz_tx_checker u_tx_checker (.*);
+bind mz_tx mz_tx_checker u_tx_checker (
+    .*,
+    .pre_stage_q(u_precoder.stage_q)
+);
 bind mz_shp mz_shp_checker u_shp_checker (.*);
 bind mz_dac_fifo mz_dac_fifo_checker u_dac_fifo_checker (.*);
 bind mz_adc_fifo mz_adc_fifo_checker u_adc_fifo_checker (.*);

@@ -2,19 +2,28 @@
 module mz_tx_checker
   import mz_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input frame_t     frame_i,
-    input pair_ctl_t  ctl_cfg_i,
-    input logic       payload_valid_i,
-    input beat_t      payload_data_i,
-    input logic       payload_ready_o,
-    input bits_t      payload_bits_o,
-    input tx_sym_t    sym_o,
-    input tx_status_t status_o,
-    input logic       underrun_o,
-    input coef_req_t  coef_req_i,
-    input coef_rsp_t  coef_rsp_o
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input frame_t                                  frame_i,
+    input pair_ctl_t                               ctl_cfg_i,
+    input logic                                    payload_valid_i,
+    input beat_t                                   payload_data_i,
+    input logic                                    payload_ready_o,
+    input bits_t                                   payload_bits_o,
+    input tx_sym_t                                 sym_o,
+    input tx_status_t                              status_o,
+    input logic                                    underrun_o,
+    input coef_req_t                               coef_req_i,
+    input coef_rsp_t                               coef_rsp_o,
+    input logic                                    ack_sent_o,
+    input pre_wr_t                                 pre_wr_i,
+    input pre_coef_t  [              PRE_TAPS-1:0] dfe_export_i,
+    input pre_coef_t                               export_q       [PRE_TAPS],
+    input pre_coef_t                               pre_stage_q    [PRE_TAPS],
+    input logic                                    stage_we,
+    input logic       [mz_tx_pkg::PRE_INDEX_W-1:0] req_index,
+    input pre_coef_t                               req_wdata,
+    input logic                                    export_ack_last
 );
 
   localparam logic [COEF_INDEX_W-1:0] TAP_COUNT = COEF_INDEX_W'(PRE_TAPS);
@@ -213,5 +222,46 @@ module mz_tx_checker
   a_coef_reset :
   assert property (req_ours && in_reset |-> coef_rsp_o.err)
   else $error("coefficient access accepted in reset");
+
+  // Acknowledge sent
+  a_ack_sent_end :
+  assert property (ack_sent_o |-> frame_i.last && !in_reset)
+  else $error("ack_sent_o outside the last slot of a frame");
+
+  a_ack_sent_cause :
+  assert property (ack_sent_o |-> $past(export_ack_last && frame_i.last, SLOTS))
+  else $error("ack_sent_o without the last symbol of an acknowledged export frame");
+
+  a_ack_sent_given :
+  assert property (export_ack_last && frame_i.last && !in_reset ##1 !in_reset [* SLOTS - 1]
+                   |=> ack_sent_o)
+  else $error("ack_sent_o missing after an acknowledged export frame");
+
+  // Export bank load and deframer writes
+  for (genvar tap = 0; tap < PRE_TAPS; tap++) begin : g_tap
+    a_export_load :
+    assert property (frame_i.last && ctl_cfg_i.export_load && !in_reset |=> export_q[tap] == $past(
+        dfe_export_i[tap]
+    ))
+    else $error("export bank tap %0d not loaded", tap);
+  end
+
+  a_deframe_write :
+  assert property (pre_wr_i.valid && !in_reset |=> pre_stage_q[$past(
+      pre_wr_i.tap
+  )] == $past(
+      pre_wr_i.coef
+  ))
+  else $error("deframer write lost");
+
+  a_bus_write_distinct_tap :
+  assert property (stage_we && !in_reset &&
+                   !(pre_wr_i.valid && pre_wr_i.tap == req_index) |=>
+                   pre_stage_q[$past(
+      req_index
+  )] == $past(
+      req_wdata
+  ))
+  else $error("bus write to the staging bank lost");
 
 endmodule

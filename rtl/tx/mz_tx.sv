@@ -30,6 +30,8 @@ module mz_tx
   logic                         export_symbol;
   logic                         export_restart;
   logic                         export_open;
+  logic                         export_ack_last;
+  logic                         ack_pending_q;
   logic      [DATA_INDEX_W-1:0] data_index;
 
   beat_t                        beat;
@@ -60,11 +62,7 @@ module mz_tx
   logic                         unused_ctl;
 
   // Leave the receive rate and shaper swap to their own units
-  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req, ctl_cfg_i.export_load,
-                        pre_wr_i, dfe_export_i};
-
-  // Report no acknowledged export frame until the sequencer uses it
-  assign ack_sent_o = 1'b0;
+  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req};
 
   assign clear = ctl_cfg_i.in_reset;
   assign boundary = frame_i.last;
@@ -143,20 +141,21 @@ module mz_tx
 
   // Generate training, export and marker symbols
   mz_tx_training u_training (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear),
-      .boundary_i      (boundary),
-      .map_slot_i      (map_slot_q),
-      .kind_i          (kind),
-      .export_restart_i(export_restart),
-      .role_i          (ctl_cfg_i.role),
-      .tx_bits_i       (ctl_cfg_i.tx_bits),
-      .export_ack_i    (ctl_cfg_i.export_ack),
-      .export_word_i   (export_word),
-      .export_tap_o    (export_tap),
-      .export_open_o   (export_open),
-      .sym_o           (train_sym)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .boundary_i       (boundary),
+      .map_slot_i       (map_slot_q),
+      .kind_i           (kind),
+      .export_restart_i (export_restart),
+      .role_i           (ctl_cfg_i.role),
+      .tx_bits_i        (ctl_cfg_i.tx_bits),
+      .export_ack_i     (ctl_cfg_i.export_ack),
+      .export_word_i    (export_word),
+      .export_tap_o     (export_tap),
+      .export_open_o    (export_open),
+      .export_ack_last_o(export_ack_last),
+      .sym_o            (train_sym)
   );
 
   // Pick x(n) for the boundary
@@ -183,6 +182,9 @@ module mz_tx
       .sym_o             (pre_sym),
       .pre_load_req_i    (ctl_cfg_i.pre_load_req),
       .pre_load_pending_o(pre_load_pending),
+      .deframe_we_i      (pre_wr_i.valid),
+      .deframe_tap_i     (pre_wr_i.tap),
+      .deframe_coef_i    (pre_wr_i.coef),
       .stage_we_i        (stage_we),
       .coef_index_i      (req_index),
       .coef_wdata_i      (req_wdata),
@@ -246,16 +248,39 @@ module mz_tx
     end
   end
 
-  // Hold the export bank
+  // Hold the export bank, loaded whole from the feedback equalizer at the
+  // boundary with export_load
+  logic export_load;
+
+  assign export_load = boundary && ctl_cfg_i.export_load;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       export_q <= '{default: '0};
     end else if (clear) begin
       export_q <= '{default: '0};
+    end else if (export_load) begin
+      for (int unsigned tap = 0; tap < PRE_TAPS; tap++) begin
+        export_q[tap] <= dfe_export_i[tap];
+      end
     end else if (export_we) begin
       export_q[req_index] <= req_wdata;
     end
   end
+
+  // Note an acknowledged export frame whose last symbol goes out in the next
+  // frame, and report it at the end of that frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_pending_q <= 1'b0;
+    end else if (clear) begin
+      ack_pending_q <= 1'b0;
+    end else if (boundary) begin
+      ack_pending_q <= export_ack_last;
+    end
+  end
+
+  assign ack_sent_o = ack_pending_q && boundary;
 
   assign export_word = export_q[export_tap];
 

@@ -15,6 +15,9 @@ module mz_tx_precoder
     output sym_t                        sym_o,
     input  logic                        pre_load_req_i,
     output logic                        pre_load_pending_o,
+    input  logic                        deframe_we_i,
+    input  logic      [PRE_INDEX_W-1:0] deframe_tap_i,
+    input  pre_coef_t                   deframe_coef_i,
     input  logic                        stage_we_i,
     input  logic      [PRE_INDEX_W-1:0] coef_index_i,
     input  pre_coef_t                   coef_wdata_i,
@@ -85,11 +88,15 @@ module mz_tx_precoder
   /* verilator lint_on UNUSEDSIGNAL */
   sym_t                       sym_q;
 
-  // Apply a staging write, which a same-cycle load also copies
+  // Apply the staging writes, which a same-cycle load also copies. The
+  // deframer wins over a bus write of the same tap.
   always_comb begin
     stage_d = stage_q;
     if (stage_we_i) begin
       stage_d[coef_index_i] = coef_wdata_i;
+    end
+    if (deframe_we_i) begin
+      stage_d[deframe_tap_i] = deframe_coef_i;
     end
   end
 
@@ -98,7 +105,7 @@ module mz_tx_precoder
       stage_q <= '{default: '0};
     end else if (clear_i) begin
       stage_q <= '{default: '0};
-    end else if (stage_we_i) begin
+    end else if (stage_we_i || deframe_we_i) begin
       stage_q <= stage_d;
     end
   end

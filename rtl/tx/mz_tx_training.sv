@@ -16,6 +16,7 @@ module mz_tx_training
     input  pre_coef_t                   export_word_i,
     output logic      [PRE_INDEX_W-1:0] export_tap_o,
     output logic                        export_open_o,
+    output logic                        export_ack_last_o,
     output sym_t                        sym_o
 );
 
@@ -67,6 +68,10 @@ module mz_tx_training
   assign first_sync = (field_cur == FIELD_SYNC) && (count_cur == '0);
 
   assign export_open_o = (field_q != FIELD_SYNC) || (count_q != '0);
+
+  // Flag the last symbol of a frame that carries the acknowledge
+  assign export_ack_last_o = (kind_i == KIND_EXPORT) && (field_cur == FIELD_CRC) &&
+      (count_cur == CRC_LAST) && header_q[HEADER_PAD_W];
   assign export_tap_o = count_cur[COEF_BIT_W+:PRE_INDEX_W];
 
   // Pick the export bit
