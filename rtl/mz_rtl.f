@@ -15,6 +15,7 @@ rtl/tx/mz_tx.sv
 rtl/shp/mz_shp_lane.sv
 rtl/shp/mz_shp.sv
 rtl/ec/mz_ec_access.sv
+rtl/ec/mz_ec_csa_mul.sv
 rtl/ec/mz_ec_lane.sv
 rtl/ec/mz_ec_reduce.sv
 rtl/ec/mz_ec.sv

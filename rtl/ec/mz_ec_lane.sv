@@ -23,15 +23,9 @@ module mz_ec_lane
 );
 
   // Filter product c x, LSB 2^-34
-  localparam int unsigned SYM_LO_W = SYM_W / 2;
-  localparam int unsigned SYM_HI_W = SYM_W - SYM_LO_W;
-  localparam int unsigned FILT_PART_W = EC_COEF_W + SYM_HI_W;
   localparam int unsigned FILT_PROD_W = EC_COEF_W + SYM_W;
 
   // Update product delta m, LSB 2^-41, rounded to the coefficient LSB
-  localparam int unsigned MULT_LO_W = XF_W / 2;
-  localparam int unsigned MULT_HI_W = XF_W - MULT_LO_W;
-  localparam int unsigned UPD_PART_W = DELTA_W + MULT_HI_W;
   localparam int unsigned UPD_PROD_W = DELTA_W + XF_W;
   localparam int unsigned UPD_SHIFT = 18;
   localparam int unsigned UPD_STEP_W = UPD_PROD_W - UPD_SHIFT;
@@ -39,9 +33,7 @@ module mz_ec_lane
   localparam int unsigned ACC_SUM_W = EC_ACC_W + 1;
 
   typedef logic signed [EC_COEF_W-1:0] coef_t;
-  typedef logic signed [FILT_PART_W-1:0] filt_part_t;
   typedef logic signed [FILT_PROD_W-1:0] filt_prod_t;
-  typedef logic signed [UPD_PART_W-1:0] upd_part_t;
   typedef logic signed [UPD_PROD_W-1:0] upd_prod_t;
   typedef logic signed [UPD_STEP_W-1:0] upd_step_t;
   typedef logic signed [COEF_SUM_W-1:0] coef_sum_t;
@@ -71,45 +63,56 @@ module mz_ec_lane
     end
   end
 
-  // Form the partial products, first multiply stage
-  filt_part_t filt_part_hi_d;
-  filt_part_t filt_part_lo_d;
-  upd_part_t  upd_part_hi_d;
-  upd_part_t  upd_part_lo_d;
-  filt_part_t filt_part_hi_s2;
-  filt_part_t filt_part_lo_s2;
-  upd_part_t  upd_part_hi_s2;
-  upd_part_t  upd_part_lo_s2;
+  // Reduce both products to a sum and a carry row, first multiply stage.
+  // The carry-propagate additions wait for the second stage, which keeps the
+  // first stage short.
+  filt_prod_t filt_sum_d;
+  filt_prod_t filt_carry_d;
+  upd_prod_t  upd_sum_d;
+  upd_prod_t  upd_carry_d;
+  filt_prod_t filt_sum_s2;
+  filt_prod_t filt_carry_s2;
+  upd_prod_t  upd_sum_s2;
+  upd_prod_t  upd_carry_s2;
   coef_t      coef_s2;
 
-  assign filt_part_hi_d = filt_part_t'(filt_coef_s1) * filt_part_t'($signed(
-      filt_sym_s1[SYM_W-1:SYM_LO_W]
-  ));
-  assign filt_part_lo_d = filt_part_t'(filt_coef_s1) * filt_part_t'($signed(
-      {1'b0, filt_sym_s1[SYM_LO_W-1:0]}
-  ));
-  assign upd_part_hi_d = upd_part_t'(delta_i) * upd_part_t'($signed(upd_mult_s1[XF_W-1:MULT_LO_W]));
-  assign upd_part_lo_d = upd_part_t'(delta_i) * upd_part_t'($signed(
-      {1'b0, upd_mult_s1[MULT_LO_W-1:0]}
-  ));
+  mz_ec_csa_mul #(
+      .A_W(EC_COEF_W),
+      .B_W(SYM_W)
+  ) u_filt_mul (
+      .a_i    (filt_coef_s1),
+      .b_i    (filt_sym_s1),
+      .sum_o  (filt_sum_d),
+      .carry_o(filt_carry_d)
+  );
+
+  mz_ec_csa_mul #(
+      .A_W(DELTA_W),
+      .B_W(XF_W)
+  ) u_upd_mul (
+      .a_i    (delta_i),
+      .b_i    (upd_mult_s1),
+      .sum_o  (upd_sum_d),
+      .carry_o(upd_carry_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filt_part_hi_s2 <= '0;
-      filt_part_lo_s2 <= '0;
-      upd_part_hi_s2  <= '0;
-      upd_part_lo_s2  <= '0;
-      coef_s2         <= '0;
+      filt_sum_s2   <= '0;
+      filt_carry_s2 <= '0;
+      upd_sum_s2    <= '0;
+      upd_carry_s2  <= '0;
+      coef_s2       <= '0;
     end else if (step2_en_i) begin
-      filt_part_hi_s2 <= filt_part_hi_d;
-      filt_part_lo_s2 <= filt_part_lo_d;
-      upd_part_hi_s2  <= upd_part_hi_d;
-      upd_part_lo_s2  <= upd_part_lo_d;
-      coef_s2         <= filt_coef_s1;
+      filt_sum_s2   <= filt_sum_d;
+      filt_carry_s2 <= filt_carry_d;
+      upd_sum_s2    <= upd_sum_d;
+      upd_carry_s2  <= upd_carry_d;
+      coef_s2       <= filt_coef_s1;
     end
   end
 
-  // Join the partial products and round the update, second multiply stage
+  // Add the rows and round the update, second multiply stage
   filt_prod_t filt_prod_d;
   upd_prod_t  upd_prod_d;
   upd_step_t  upd_step_d;
@@ -117,10 +120,9 @@ module mz_ec_lane
   upd_step_t  upd_step_s3;
   coef_t      coef_s3;
 
-  assign filt_prod_d = (filt_prod_t'(filt_part_hi_s2) <<< SYM_LO_W) + filt_prod_t'(filt_part_lo_s2);
-  assign upd_prod_d = (upd_prod_t'(upd_part_hi_s2) <<< MULT_LO_W) + upd_prod_t'(upd_part_lo_s2) +
-                      UPD_ROUND_HALF;
-  assign upd_step_d = upd_step_t'(upd_prod_d >>> UPD_SHIFT);
+  assign filt_prod_d = filt_sum_s2 + filt_carry_s2;
+  assign upd_prod_d  = upd_sum_s2 + upd_carry_s2 + UPD_ROUND_HALF;
+  assign upd_step_d  = upd_step_t'(upd_prod_d >>> UPD_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
