@@ -228,19 +228,19 @@ Phase-0 rows read                                      0 to 23
 Phase-0 reduction, four levels                         28 to 31
 echo_0(n) rounded and saturated                        32
 residual_0(n)                                          33
-Residual source: g(n) r_0(n), multiply and round       34 to 36     12
+Residual source: g(n) r_0(n), multiply and round       34 to 37     11
 Equalizer tap-0 product                                34, 35
 Equalizer sum, rounding, z(n)                          36, 37
 Slicer input y(n)                                      38
 Decision a(n) and error e(n)                           39
-Decision source: g(n) e(n), multiply and round         40 to 42     6 and 30
+Decision source: g(n) e(n), multiply and round         40 to 43     5 and 29
 Phase-0 delta register loaded                          49
 First phase-0 update multiply of pass n + 1            50
 Phase-1 rows read                                      24 to 47
 Phase-1 reduction                                      52 to 55
 echo_1(n + 1)                                          56
 residual_1(n + 1)                                      61
-Residual source: g(n) r_1(n + 1)                       62 to 64     8
+Residual source: g(n) r_1(n + 1)                       62 to 65     7
 Phase-1 delta register loaded                          73
 First phase-1 update multiply of pass n + 1            74
 ====================================================== ============ ===============
@@ -364,8 +364,10 @@ takes two slots and each correction or rounding one: t1 in 6 and 7, u1 in 8,
 s u1 in 9 and 10, y1 in 11, mn y1 in 12 and 13, t2 and u2 in 14, y1 u2 in 15
 and 16, y2 in 17, mu y2 in 18 and 19, and the shift in 20. g(n) is written
 at the edge that ends slot 20 and held until the edge that ends slot 20 of
-frame n + 1. It is used in slots 34 and 40 of frame n and in slot 14 of
-frame n + 1 (the residual source's phase-1 delta), all within the hold.
+frame n + 1. The error is registered in slot 34 or 40 of frame n, or in
+slot 14 of frame n + 1 for the residual source's phase-1 delta, and g(n)
+enters the multiplication in the slot after it (35, 41 or 15), all within
+the hold.
 
 Work counters
 -------------

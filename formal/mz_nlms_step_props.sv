@@ -7,16 +7,16 @@ module mz_nlms_step_props
     input frame_t                     frame_i,
     input logic                       in_reset_i,
     input logic          [GAIN_W-1:0] gain_i,
-    input logic                       mul_part_en,
+    input logic                       mul_start_q,
     input nlms_ec_step_t              step_o
 );
 
   localparam slot_t LOAD0_SLOT = slot_t'(1);
-  localparam slot_t RES1_USE_SLOT = slot_t'(14);
+  localparam slot_t RES1_USE_SLOT = slot_t'(15);
   localparam slot_t GAIN_SLOT = slot_t'(20);
   localparam slot_t LOAD1_SLOT = slot_t'(25);
-  localparam slot_t RES0_USE_SLOT = slot_t'(34);
-  localparam slot_t DEC_USE_SLOT = slot_t'(40);
+  localparam slot_t RES0_USE_SLOT = slot_t'(35);
+  localparam slot_t DEC_USE_SLOT = slot_t'(41);
 
   // Keep the last g and whether it could have been written since
   logic [GAIN_W-1:0] gain_last_q;
@@ -38,7 +38,7 @@ module mz_nlms_step_props
 
   f_gain_use_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !mul_part_en || frame_i.slot == RES1_USE_SLOT ||
+                   !mul_start_q || frame_i.slot == RES1_USE_SLOT ||
                    frame_i.slot == RES0_USE_SLOT || frame_i.slot == DEC_USE_SLOT);
 
   // Load pulses
@@ -59,6 +59,6 @@ bind mz_nlms_delta mz_nlms_step_props u_step_props (
     .frame_i    (frame_i),
     .in_reset_i (in_reset_i),
     .gain_i     (gain_i),
-    .mul_part_en(mul_part_en),
+    .mul_start_q(mul_start_q),
     .step_o     (step_o)
 );

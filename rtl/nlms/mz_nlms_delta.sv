@@ -31,14 +31,14 @@ module mz_nlms_delta
   localparam slot_t PASS_SLOT = slot_t'(0);
   localparam slot_t LOAD1_SLOT = slot_t'(24);
   localparam slot_t RES1_PART_SLOT = slot_t'(14);
-  localparam slot_t RES1_JOIN_SLOT = slot_t'(15);
-  localparam slot_t RES1_ROUND_SLOT = slot_t'(16);
+  localparam slot_t RES1_JOIN_SLOT = slot_t'(16);
+  localparam slot_t RES1_ROUND_SLOT = slot_t'(17);
   localparam slot_t RES0_PART_SLOT = slot_t'(34);
-  localparam slot_t RES0_JOIN_SLOT = slot_t'(35);
-  localparam slot_t RES0_ROUND_SLOT = slot_t'(36);
+  localparam slot_t RES0_JOIN_SLOT = slot_t'(36);
+  localparam slot_t RES0_ROUND_SLOT = slot_t'(37);
   localparam slot_t DEC_PART_SLOT = slot_t'(40);
-  localparam slot_t DEC_JOIN_SLOT = slot_t'(41);
-  localparam slot_t DEC_ROUND_SLOT = slot_t'(42);
+  localparam slot_t DEC_JOIN_SLOT = slot_t'(42);
+  localparam slot_t DEC_ROUND_SLOT = slot_t'(43);
 
   typedef logic [TX_ON_W-1:0] tx_on_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -216,7 +216,27 @@ module mz_nlms_delta
     end
   end
 
-  // Multiply g by the error in two slots
+  // Register the error operand in its slot, so the multiply starts at flops
+  res_t err_operand_q;
+  logic mul_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_operand_q <= '0;
+    end else if (mul_part_en) begin
+      err_operand_q <= err_operand;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_start_q <= 1'b0;
+    end else begin
+      mul_start_q <= mul_part_en;
+    end
+  end
+
+  // Multiply g by the error in the two following slots
   mz_nlms_mul #(
       .A_W     (GAIN_W),
       .B_W     (RES_W),
@@ -226,10 +246,10 @@ module mz_nlms_delta
   ) u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .part_en_i(mul_part_en),
+      .part_en_i(mul_start_q),
       .join_en_i(mul_join_en_q),
       .a_i      (gain_i),
-      .b_i      (err_operand),
+      .b_i      (err_operand_q),
       .prod_o   (mul_prod)
   );
 
