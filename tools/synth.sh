@@ -193,6 +193,20 @@ timed = worst_paths("paths.txt")
 unwired = worst_paths("paths_no_wires.txt")
 
 
+# Split the delay of the worst path into its cells and the wire-load estimate
+def arrival(name):
+    found = re.search(r"^\s+(-?[\d.]+)\s+arrival at (\S+)", read(name), re.M)
+    if not found:
+        fail(f"{name}: no arrival time")
+    return float(found.group(1)), found.group(2)
+
+
+worst_arrival, worst_end = arrival("paths.txt")
+cells_arrival, cells_end = arrival("worst_no_wires.txt")
+if cells_end != worst_end:
+    fail(f"worst_no_wires.txt: path ends at {cells_end}, the worst path at {worst_end}")
+
+
 def short(pin):
     return re.sub(r"\$_[A-Z0-9_]+_/", "/", pin)
 
@@ -216,6 +230,8 @@ lines.append(f"Netlist timing, ideal clocks, wires by area and fan-out, before r
              f"total negative slack {float(negative.group(1)):.3f} ns")
 for path_slack, start, end, levels in timed[:10]:
     lines.append(f"  {path_slack:8.3f} {levels:4d} levels  {short(start)} -> {short(end)}")
+lines.append(f"Worst path {worst_arrival:.3f} ns: {cells_arrival:.3f} ns from its cells alone, "
+             f"{worst_arrival - cells_arrival:.3f} ns from the wire-load estimate")
 lines.append(f"The same without wire loads: worst slack {unwired[0][0]:.3f} ns")
 for path_slack, start, end, levels in unwired[:10]:
     lines.append(f"  {path_slack:8.3f} {levels:4d} levels  {short(start)} -> {short(end)}")

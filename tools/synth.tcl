@@ -61,5 +61,15 @@ report_cell_usage > $out/cells.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10 > $out/paths.txt
 report_checks -path_count 10 -no_wires > $out/paths_no_wires.txt
+
+# Time the worst path once more from its cells alone, to split its delay
+set channel [open $out/paths.txt r]
+set worst_text [read $channel]
+close $channel
+if {![regexp {Startpoint (\S+),} $worst_text -> worst_start] ||
+    ![regexp {Endpoint (\S+),} $worst_text -> worst_end]} {
+  error "synth.tcl: paths.txt names no worst path"
+}
+report_checks -from [list $worst_start] -to [list $worst_end] -no_wires > $out/worst_no_wires.txt
 report_check_types > $out/limits.txt
 report_memories > $out/memories.txt
