@@ -86,7 +86,7 @@ module mz_rx_ffe
     end
   end
 
-  // Coefficient flops. Every read replaces the reference tap by its value.
+  // Hold the coefficients
   ffe_coef_t coef_q[FFE_TAPS];
 
   // Decode the window request
@@ -128,7 +128,7 @@ module mz_rx_ffe
     end
   end
 
-  // Decide in slot 47 of frame n whether e(n) updates, and take mu with it
+  // Take the update conditions of frame n in slot 47
   logic                  adapt_q;
   logic [MU_SHIFT_W-1:0] mu_q;
   logic                  adapt_en;
@@ -241,7 +241,7 @@ module mz_rx_ffe
     end
   end
 
-  // Write the coefficients. A window write wins over the update of its tap.
+  // Write the coefficients, a window write before the update of its tap
   logic [FFE_TAPS-1:0] lms_write;
   logic [FFE_TAPS-1:0] win_write_tap;
   logic                lms_allowed;
@@ -257,18 +257,28 @@ module mz_rx_ffe
     end
   end
 
+  ffe_coef_t                coef_d  [FFE_TAPS];
+  logic      [FFE_TAPS-1:0] coef_en;
+
+  always_comb begin
+    for (int unsigned tap = 0; tap < FFE_TAPS; tap++) begin
+      coef_en[tap] = in_reset_i | win_write_tap[tap] | lms_write[tap];
+      if (in_reset_i) begin
+        coef_d[tap] = '0;
+      end else if (win_write_tap[tap]) begin
+        coef_d[tap] = ffe_coef_t'(coef_req_i.wdata[FFE_COEF_W-1:0]);
+      end else begin
+        coef_d[tap] = lms_value[tap%UPD_LANES];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_q <= '{default: '0};
     end else begin
       for (int unsigned tap = 0; tap < FFE_TAPS; tap++) begin
-        if (in_reset_i) begin
-          coef_q[tap] <= '0;
-        end else if (win_write_tap[tap]) begin
-          coef_q[tap] <= ffe_coef_t'(coef_req_i.wdata[FFE_COEF_W-1:0]);
-        end else if (lms_write[tap]) begin
-          coef_q[tap] <= lms_value[tap%UPD_LANES];
-        end
+        if (coef_en[tap]) coef_q[tap] <= coef_d[tap];
       end
     end
   end
