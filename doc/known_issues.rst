@@ -11,10 +11,12 @@ Features not yet built
 ============================================ ===================================================
 Item                                         Reason and present behaviour
 ============================================ ===================================================
-Equalizer and timing loop                    Specified in the receiver specification, not built.
-                                             ``pll_phase_o`` stays zero, the FFE window answers
-                                             with an error, and the echo canceller's filtered
-                                             symbols are tied to zero.
+Control of the equalizer and timing loop     Both are built in the receive unit, but the control
+                                             unit still drives their settings (``RX_FFE_CTRL``,
+                                             ``RX_FFE_REF``, ``RX_TIMING``, ``FFE_ON``) as zero
+                                             and refuses the FFE window. So the equalizer does
+                                             not adapt, z(n) and the filtered symbols are zero,
+                                             and ``pll_phase_o`` stays zero.
 Decision unit (feedback equalizer, slicers,  Specified, not built. The DFE window answers with an
 export receiver, receive payload FIFO)       error, the receive payload port stays idle, and the
                                              slicer error into the step control is tied to zero,
@@ -75,6 +77,13 @@ Weaknesses found
 - One echo canceller is about 89,000 cells per pair (``make synth``), well
   above the plan's estimate of 50,000, so the layout must run at reduced
   ``LANES``.
+- The equalizer, the filtered symbols and the timing loop have no C model
+  and no top-level test yet. Their arithmetic was checked only against a
+  harness outside the repository and by the assertions of the receiver
+  checker.
+- The timing detector starts its products on ``y(n)`` and ``a(n)`` as they
+  arrive from the decision unit in slot 40, so the slot plan holds at 96 MHz
+  only if the decision unit drives them straight from flops.
 - An echo-window access that is waiting when a pair reset begins is aborted
   by a path that cannot be reached through the single APB port, so it is
   checked only by the unit testbench's reset tests.

@@ -88,6 +88,25 @@ SILENCE or FAIL, and ``SEQ_STATUS.FFE_ON`` shows that it is started. This
 keeps it fixed until the timing loop has acquired. The
 coefficients are zero after reset.
 
+The update of tap j with e(n) is written in slot 3 + floor(j / 4) of frame
+n + 1. It subtracts its step from the coefficient as it stands in that
+slot, so a window write in an earlier slot is kept and the step is applied
+to the written value. A window write in the same slot wins, and the update
+of that tap is lost. The conditions are taken at fixed points:
+
+- the state, ``SEQ_STATUS.FFE_ON``, the segment guard and
+  ``RX_FFE_CTRL.MU_SHIFT`` as they stand in slot 47 of frame n
+- the equalizer snapshot as it stands in slot 0 of frame n + 1
+- ``RX_FFE_CTRL.REF_TAP`` in the slot in which the tap is written
+
+In a frame in which the decision unit gives no pulse in slot 40, e(n), y(n)
+and a(n) are taken as zero.
+
+The filter and the filtered symbols of the echo canceller read tap pair i
+(taps 2i and 2i + 1) in slot 26 - i of frame n and use the same value for
+both. A window write that completes in slots 11 to 25 therefore reaches z(n)
+and xf(n) only for the pairs read after it.
+
 Timing recovery
 ---------------
 
@@ -112,6 +131,15 @@ falls, which moves the sampling instant earlier.
 The loop runs only while the far end transmits. It holds Theta and I in
 ECHO_TRAIN and during segment guards, and clears both in IDLE, SILENCE and
 FAIL and at reset.
+
+The loop takes the state and the guard as they stand in slot 43 of frame n.
+While the loop runs with ``I_EN`` clear, I(n) is zero, so I returns to zero
+at the first running symbol after ``I_EN`` is cleared. While the loop holds,
+I keeps its value whatever ``I_EN`` is. ``RX_PHASE`` and ``RX_TIMING_INT``
+show Theta(n) and I(n) from slot 44.
+
+The detector multiplies y(n) and a(n) in the slot in which they arrive
+(slot 40), so the decision unit must drive them straight from flops.
 
 Decision unit in training
 -------------------------
@@ -297,8 +325,9 @@ d_1(n) drained                                      8
 Feedback sum S(n)                                   8 to 35
 DC removal, gain, dg_1(n)                           9 to 12
 Filtered symbols xf_0(n) and xf_1(n)                11 to 30
+Equalizer sum of taps 1 to 31                       11 to 29
+Tap pair i read for the filter and xf               26 - i
 residual_1(n)                                       13
-Equalizer sum of taps 1 to 31                       14 to 33
 d_0(n) drained                                      20
 DC removal, gain, dg_0(n)                           21 to 24
 Branch metrics (data mode)                          40
@@ -309,8 +338,12 @@ I(n) and Theta(n)                                   43
 Traceback of symbol n, one step a slot              44 to 43 of frame n + 1
 =================================================== ===================
 
-Equalizer and feedback coefficients change only in slots 0 to 10, so a
-window read in slots 11 to 47 returns the values that form z(n) and y(n).
+Apart from window writes, equalizer and feedback coefficients change only
+in slots 0 to 10, so a window read in slots 11 to 47 returns the values that
+form z(n) and y(n). Tap pair 0 is read last, in slot 26, because tap 1
+needs residual_1(n). Tap 0 is multiplied in slots 34 and 35, when
+residual_0(n) arrives, as the deadline table of the echo canceller
+specification gives.
 
 A global or pair reset clears every value of this document, the histories
 of residuals, decisions and symbols included, and puts the deframer in
