@@ -12,7 +12,7 @@ module mz_tcs_dfe
     input  tcs_bit_t                   dec_i,
     input  err_t                       e_i,
     input  logic                       adapt_i,
-    output dfe_sum_t                   sum_o,
+    output dfe_fb_t                    feedback_o,
     output pre_coef_t [  DFE_TAPS-1:0] export_o,
     input  coef_req_t                  coef_req_i,
     output coef_rsp_t                  coef_rsp_o
@@ -22,18 +22,20 @@ module mz_tcs_dfe
   localparam dfe_coef_t COEF_MIN = {1'b1, {(DFE_COEF_W - 1) {1'b0}}};
   localparam pre_coef_t EXPORT_MAX = {1'b0, {(PRE_COEF_W - 1) {1'b1}}};
   localparam int unsigned STEP_WIDE_W = ERR_W + DFE_ERR_SHIFT + 2;
-  localparam int unsigned HALVES = 2;
-  localparam int unsigned HALF_LANES = DFE_LANES / HALVES;
+  localparam int unsigned PAIRS = DFE_SUM_LANES / 2;
+  localparam dfe_sum_t SUM_HALF = dfe_sum_t'(1 << (DFE_SUM_SHIFT - 1));
   localparam logic [DFE_GROUP_W-1:0] LAST_GROUP = DFE_GROUP_W'(DFE_GROUPS - 1);
+  localparam logic [DFE_SUM_GROUP_W-1:0] LAST_SUM_GROUP = DFE_SUM_GROUP_W'(DFE_SUM_GROUPS - 1);
 
   typedef logic signed [DFE_COEF_W:0] coef_wide_t;
   typedef logic signed [STEP_WIDE_W-1:0] step_wide_t;
   typedef logic signed [DFE_TERM_W-1:0] term_t;
-  typedef logic signed [DFE_QUAD_W-1:0] quad_t;
+  typedef logic signed [DFE_PAIR_W-1:0] pair_t;
+  typedef logic signed [DFE_PAIR_W:0] group_t;
 
-  function automatic dfe_coef_t step_coef(dfe_coef_t coef, logic plus, dfe_step_t step);
+  function automatic dfe_coef_t step_coef(dfe_coef_t coef, dfe_step_t step);
     coef_wide_t total;
-    total = plus ? coef_wide_t'(coef) + coef_wide_t'(step) : coef_wide_t'(coef) - coef_wide_t'(step);
+    total = coef_wide_t'(coef) + coef_wide_t'(step);
     if (total > coef_wide_t'(COEF_MAX)) begin
       return COEF_MAX;
     end else if (total < coef_wide_t'(COEF_MIN)) begin
@@ -52,17 +54,14 @@ module mz_tcs_dfe
     return upper + pre_coef_t'(coef[EXPORT_SHIFT-1]);
   endfunction
 
-  // Decode the slot strobes one slot ahead
-  logic dfe_update_slot_q;
+  // Decode the slot strobe of the sum one slot ahead
   logic dfe_sum_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dfe_update_slot_q <= 1'b0;
-      dfe_sum_start_q   <= 1'b0;
+      dfe_sum_start_q <= 1'b0;
     end else begin
-      dfe_update_slot_q <= frame_i.last;
-      dfe_sum_start_q   <= (frame_i.slot == DFE_SUM_SLOT - slot_t'(1));
+      dfe_sum_start_q <= (frame_i.slot == DFE_SUM_SLOT - slot_t'(1));
     end
   end
 
@@ -79,36 +78,68 @@ module mz_tcs_dfe
     end
   end
 
-  // Form D_b from e(n) and decide on the update in frame n
+  // Form D_b from e(n) in slots 40 and 41, and decide on the update in
+  // frame n
   step_wide_t step_scaled;
   step_wide_t step_half;
   step_wide_t step_shifted;
+  step_wide_t dfe_step_sum_q;
+  logic       dfe_step_en_q;
   dfe_step_t  dfe_step_q;
+  dfe_step_t  dfe_step_neg_q;
   logic       dfe_pending_q;
+  logic       upd_start;
 
   assign step_scaled = step_wide_t'(e_i) <<< DFE_ERR_SHIFT;
-  assign step_half = step_wide_t'(1) <<< (mu_shift_i - 1'b1);
-  assign step_shifted = (step_scaled + step_half) >>> mu_shift_i;
-
-  // mu_b is at least 6, so D_b fits in 16 bits
-  logic unused_step;
-
-  assign unused_step = ^step_shifted[STEP_WIDE_W-1:DFE_STEP_W];
+  assign step_half   = step_wide_t'(1) <<< (mu_shift_i - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dfe_step_q <= '0;
+      dfe_step_en_q <= 1'b0;
     end else if (clear_i) begin
-      dfe_step_q <= '0;
-    end else if (dec_i.valid) begin
-      dfe_step_q <= dfe_step_t'(step_shifted);
+      dfe_step_en_q <= 1'b0;
+    end else begin
+      dfe_step_en_q <= dec_i.valid;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      dfe_step_sum_q <= '0;
+    end else if (clear_i) begin
+      dfe_step_sum_q <= '0;
+    end else if (dec_i.valid) begin
+      dfe_step_sum_q <= step_scaled + step_half;
+    end
+  end
+
+  assign step_shifted = dfe_step_sum_q >>> mu_shift_i;
+
+  // mu_b is at least 6, so D_b and -D_b fit in 16 bits
+  logic unused_step;
+
+  assign unused_step = ^step_shifted[STEP_WIDE_W-1:DFE_STEP_W];
+
+  // Keep both signs, so that each lane only selects its addend
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_step_q     <= '0;
+      dfe_step_neg_q <= '0;
+    end else if (clear_i) begin
+      dfe_step_q     <= '0;
+      dfe_step_neg_q <= '0;
+    end else if (dfe_step_en_q) begin
+      dfe_step_q     <= dfe_step_t'(step_shifted);
+      dfe_step_neg_q <= dfe_step_t'(-step_shifted);
+    end
+  end
+
+  assign upd_start = frame_i.last && dfe_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       dfe_pending_q <= 1'b0;
-    end else if (clear_i || dfe_update_slot_q) begin
+    end else if (clear_i || frame_i.last) begin
       dfe_pending_q <= 1'b0;
     end else if (dec_i.valid) begin
       dfe_pending_q <= adapt_i && !dec_i.data;
@@ -131,15 +162,47 @@ module mz_tcs_dfe
   assign coef_tap = coef_req_i.index[DFE_TAP_W-1:0];
   assign coef_wdata = dfe_coef_t'(coef_req_i.wdata[DFE_COEF_W-1:0]);
 
-  // Update every tap in slot 0 of frame n + 1; a window write of the same
-  // tap in that cycle is kept
-  dfe_coef_t [DFE_TAPS-1:0] dfe_coef_q;
-  pre_coef_t [DFE_TAPS-1:0] dfe_export_q;
+  // Walk the groups of eight taps in slots 0 to 7 of frame n + 1
+  logic                   upd_busy_q;
+  logic [DFE_GROUP_W-1:0] upd_group_q;
+  logic                   upd_last;
+  logic                   update_en;
+
+  assign upd_last  = upd_busy_q && (upd_group_q == LAST_GROUP);
+  assign update_en = upd_busy_q && !snap_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_busy_q  <= 1'b0;
+      upd_group_q <= '0;
+    end else if (clear_i) begin
+      upd_busy_q  <= 1'b0;
+      upd_group_q <= '0;
+    end else if (upd_start) begin
+      upd_busy_q  <= 1'b1;
+      upd_group_q <= '0;
+    end else if (upd_busy_q) begin
+      upd_busy_q  <= !upd_last;
+      upd_group_q <= upd_group_q + 1'b1;
+    end
+  end
+
+  // Step the taps of this group; tap k takes sigma(n - k) from history bit k
+  dfe_coef_t [ DFE_TAPS-1:0] dfe_coef_q;
+  pre_coef_t [ DFE_TAPS-1:0] dfe_export_q;
+  dfe_coef_t [DFE_LANES-1:0] lane_coef;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DFE_LANES; i++) begin
+      int unsigned k;
+      k = DFE_LANES * int'(upd_group_q) + i;
+      lane_coef[i] = step_coef(dfe_coef_q[k], dfe_hist_q[k+1] ? dfe_step_q : dfe_step_neg_q);
+    end
+  end
+
+  // A window write of a tap in the cycle of its update is kept
   dfe_coef_t [DFE_TAPS-1:0] coef_d;
   logic      [DFE_TAPS-1:0] coef_en;
-  logic                     update_en;
-
-  assign update_en = dfe_update_slot_q && dfe_pending_q && !snap_i;
 
   always_comb begin
     for (int unsigned k = 0; k < DFE_TAPS; k++) begin
@@ -147,25 +210,52 @@ module mz_tcs_dfe
         coef_en[k] = 1'b1;
         coef_d[k]  = coef_wdata;
       end else begin
-        coef_en[k] = update_en;
-        coef_d[k]  = step_coef(dfe_coef_q[k], dfe_hist_q[k+1], dfe_step_q);
+        coef_en[k] = update_en && (upd_group_q == DFE_GROUP_W'(k / DFE_LANES));
+        coef_d[k]  = lane_coef[k%DFE_LANES];
       end
     end
   end
 
-  // Keep the export view in step with each coefficient
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dfe_coef_q   <= '0;
-      dfe_export_q <= '0;
+      dfe_coef_q <= '0;
     end else if (clear_i) begin
-      dfe_coef_q   <= '0;
-      dfe_export_q <= '0;
+      dfe_coef_q <= '0;
     end else begin
       for (int unsigned k = 0; k < DFE_TAPS; k++) begin
         if (coef_en[k]) begin
-          dfe_coef_q[k]   <= coef_d[k];
-          dfe_export_q[k] <= round_export(coef_d[k]);
+          dfe_coef_q[k] <= coef_d[k];
+        end
+      end
+    end
+  end
+
+  // Round the export view after the last group, which keeps the rounding
+  // off the update path. A window write is rounded at once, so the view is
+  // exact from slot 9 to the frame boundary.
+  logic dfe_export_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_export_slot_q <= 1'b0;
+    end else if (clear_i) begin
+      dfe_export_slot_q <= 1'b0;
+    end else begin
+      dfe_export_slot_q <= upd_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_export_q <= '0;
+    end else if (clear_i) begin
+      dfe_export_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < DFE_TAPS; k++) begin
+        if (coef_wr && (coef_tap == DFE_TAP_W'(k))) begin
+          dfe_export_q[k] <= round_export(coef_wdata);
+        end else if (dfe_export_slot_q) begin
+          dfe_export_q[k] <= round_export(dfe_coef_q[k]);
         end
       end
     end
@@ -187,12 +277,12 @@ module mz_tcs_dfe
     end
   end
 
-  // Walk the groups of eight taps in slots 8 to 15
-  logic                   sum_busy_q;
-  logic [DFE_GROUP_W-1:0] sum_group_q;
-  logic                   sum_last;
+  // Walk the groups of four taps in slots 8 to 23
+  logic                       sum_busy_q;
+  logic [DFE_SUM_GROUP_W-1:0] sum_group_q;
+  logic                       sum_last;
 
-  assign sum_last = sum_busy_q && (sum_group_q == LAST_GROUP);
+  assign sum_last = sum_busy_q && (sum_group_q == LAST_SUM_GROUP);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,15 +302,15 @@ module mz_tcs_dfe
 
   // Sign each term b_k a(n - k); tap k of S(n) meets the newest decision
   // a(n - 1) at history bit k - 1
-  term_t [DFE_LANES-1:0] term_d;
-  term_t [DFE_LANES-1:0] sum_term_s1;
-  logic                  sum_valid_s1;
-  logic                  sum_first_s1;
+  term_t [DFE_SUM_LANES-1:0] term_d;
+  term_t [DFE_SUM_LANES-1:0] sum_term_s1;
+  logic                      sum_valid_s1;
+  logic                      sum_first_s1;
 
   always_comb begin
-    for (int unsigned i = 0; i < DFE_LANES; i++) begin
+    for (int unsigned i = 0; i < DFE_SUM_LANES; i++) begin
       int unsigned k;
-      k = DFE_LANES * int'(sum_group_q) + i;
+      k = DFE_SUM_LANES * int'(sum_group_q) + i;
       term_d[i] = dfe_hist_q[k] ? term_t'(dfe_coef_q[k]) : -term_t'(dfe_coef_q[k]);
     end
   end
@@ -246,20 +336,10 @@ module mz_tcs_dfe
     end
   end
 
-  // Add each half of the group
-  quad_t [HALVES-1:0] quad_d;
-  quad_t [HALVES-1:0] sum_quad_s2;
-  logic               sum_valid_s2;
-  logic               sum_first_s2;
-
-  always_comb begin
-    for (int unsigned h = 0; h < HALVES; h++) begin
-      quad_d[h] = '0;
-      for (int unsigned i = 0; i < HALF_LANES; i++) begin
-        quad_d[h] = quad_d[h] + quad_t'(sum_term_s1[HALF_LANES*h+i]);
-      end
-    end
-  end
+  // Add the terms in pairs
+  pair_t [PAIRS-1:0] sum_pair_s2;
+  logic              sum_valid_s2;
+  logic              sum_first_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,28 +356,83 @@ module mz_tcs_dfe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_quad_s2 <= '0;
+      sum_pair_s2 <= '0;
     end else if (sum_valid_s1) begin
-      sum_quad_s2 <= quad_d;
+      for (int unsigned p = 0; p < PAIRS; p++) begin
+        sum_pair_s2[p] <= pair_t'(sum_term_s1[2*p]) + pair_t'(sum_term_s1[2*p+1]);
+      end
     end
   end
 
-  // Accumulate; S(n) is complete at the edge that ends slot 17
-  dfe_sum_t group_sum;
-  dfe_sum_t dfe_sum_q;
+  // Add the two pairs
+  group_t sum_group_s3;
+  logic   sum_valid_s3;
+  logic   sum_first_s3;
 
-  assign group_sum = dfe_sum_t'(sum_quad_s2[0]) + dfe_sum_t'(sum_quad_s2[1]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_s3 <= 1'b0;
+      sum_first_s3 <= 1'b0;
+    end else if (clear_i) begin
+      sum_valid_s3 <= 1'b0;
+      sum_first_s3 <= 1'b0;
+    end else begin
+      sum_valid_s3 <= sum_valid_s2;
+      sum_first_s3 <= sum_first_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_group_s3 <= '0;
+    end else if (sum_valid_s2) begin
+      sum_group_s3 <= group_t'(sum_pair_s2[0]) + group_t'(sum_pair_s2[1]);
+    end
+  end
+
+  // Accumulate, then round once the sum is complete in slot 27
+  dfe_sum_t dfe_sum_q;
+  logic     dfe_round_en_q;
+  dfe_fb_t  dfe_feedback_q;
+  dfe_sum_t sum_round;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dfe_sum_q <= '0;
     end else if (clear_i) begin
       dfe_sum_q <= '0;
-    end else if (sum_valid_s2) begin
-      dfe_sum_q <= sum_first_s2 ? group_sum : dfe_sum_q + group_sum;
+    end else if (sum_valid_s3) begin
+      dfe_sum_q <= sum_first_s3 ? dfe_sum_t'(sum_group_s3) : dfe_sum_q + dfe_sum_t'(sum_group_s3);
     end
   end
 
-  assign sum_o = dfe_sum_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_round_en_q <= 1'b0;
+    end else if (clear_i) begin
+      dfe_round_en_q <= 1'b0;
+    end else begin
+      dfe_round_en_q <= sum_valid_s3;
+    end
+  end
+
+  assign sum_round = (dfe_sum_q + SUM_HALF) >>> DFE_SUM_SHIFT;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_feedback_q <= '0;
+    end else if (clear_i) begin
+      dfe_feedback_q <= '0;
+    end else if (dfe_round_en_q) begin
+      dfe_feedback_q <= dfe_fb_t'(sum_round);
+    end
+  end
+
+  // |S| is at most 2^29, so the rounded sum needs 24 bits
+  logic unused_round;
+
+  assign unused_round = ^sum_round[DFE_SUM_W-1:DFE_FB_W];
+
+  assign feedback_o   = dfe_feedback_q;
 
 endmodule

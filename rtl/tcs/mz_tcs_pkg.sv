@@ -16,16 +16,21 @@ package mz_tcs_pkg;
   localparam int unsigned DFE_TAP_W = PRE_TAP_W;
   localparam int unsigned DFE_LANES = 8;
   localparam int unsigned DFE_GROUPS = DFE_TAPS / DFE_LANES;
-  localparam int unsigned DFE_GROUP_W = 3;
+  localparam int unsigned DFE_GROUP_W = $clog2(DFE_GROUPS);
+  localparam int unsigned DFE_SUM_LANES = 4;
+  localparam int unsigned DFE_SUM_GROUPS = DFE_TAPS / DFE_SUM_LANES;
+  localparam int unsigned DFE_SUM_GROUP_W = $clog2(DFE_SUM_GROUPS);
   localparam int unsigned DFE_HIST = DFE_TAPS + 1;
   localparam int unsigned DFE_TERM_W = DFE_COEF_W + 1;
-  localparam int unsigned DFE_QUAD_W = DFE_TERM_W + 2;
+  localparam int unsigned DFE_PAIR_W = DFE_TERM_W + 1;
   localparam int unsigned DFE_SUM_W = DFE_COEF_W + 7;
   localparam int unsigned DFE_SUM_SHIFT = 7;
   localparam int unsigned DFE_STEP_W = ERR_W;
   localparam int unsigned DFE_ERR_SHIFT = 5;
   localparam int unsigned EXPORT_SHIFT = 8;
+  localparam int unsigned DFE_FB_W = DFE_SUM_W - DFE_SUM_SHIFT;
   typedef logic signed [DFE_SUM_W-1:0] dfe_sum_t;
+  typedef logic signed [DFE_FB_W-1:0] dfe_fb_t;
   typedef logic signed [DFE_STEP_W-1:0] dfe_step_t;
 
   // Deframer

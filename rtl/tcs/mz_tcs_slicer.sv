@@ -8,7 +8,7 @@ module mz_tcs_slicer
     input  logic     clear_i,
     input  rx_z_t    z_i,
     input  logic     data_i,
-    input  dfe_sum_t sum_i,
+    input  dfe_fb_t  feedback_i,
     input  bits_t    bits_i,
     input  logic     first_i,
     output vit_sym_t vit_sym_o,
@@ -17,7 +17,7 @@ module mz_tcs_slicer
     output tcs_bit_t bit_o
 );
 
-  localparam int unsigned Y_WIDE_W = DFE_SUM_W - DFE_SUM_SHIFT + 2;
+  localparam int unsigned Y_WIDE_W = DFE_FB_W + 1;
   localparam int unsigned E_WIDE_W = RES_W + 1;
 
   typedef logic signed [Y_WIDE_W-1:0] y_wide_t;
@@ -29,20 +29,12 @@ module mz_tcs_slicer
   localparam e_wide_t E_MIN = -E_MAX - e_wide_t'(1);
   localparam int unsigned SHIFT_W = 4;
   localparam logic [SHIFT_W-1:0] H_SHIFT = SHIFT_W'(Y_FRAC - 1);
-  localparam dfe_sum_t SUM_HALF = dfe_sum_t'(1 << (DFE_SUM_SHIFT - 1));
 
   // Subtract the rounded feedback sum in training, pass z in data mode
-  dfe_sum_t feedback_round;
-  y_wide_t  y_train;
-  res_t     y_d;
+  y_wide_t y_train;
+  res_t    y_d;
 
-  assign feedback_round = (sum_i + SUM_HALF) >>> DFE_SUM_SHIFT;
-  assign y_train = y_wide_t'(z_i.z) - y_wide_t'(feedback_round);
-
-  // The rounded sum has 24 significant bits, the rest repeat its sign
-  logic unused_round;
-
-  assign unused_round = ^feedback_round[DFE_SUM_W-1:Y_WIDE_W];
+  assign y_train = y_wide_t'(z_i.z) - y_wide_t'(feedback_i);
 
   always_comb begin
     if (data_i) begin
