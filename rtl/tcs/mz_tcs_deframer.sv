@@ -25,7 +25,7 @@ module mz_tcs_deframer
 
   localparam int unsigned COEF_START = EXPORT_HDR_BITS;
   localparam int unsigned CRC_START = EXPORT_HDR_BITS + EXPORT_COEF_BITS;
-  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned COEF_BIT_W = $clog2(PRE_COEF_W);
   localparam logic [DF_COUNT_W-1:0] BODY_LAST = DF_COUNT_W'(EXPORT_BODY_BITS - 1);
   localparam logic [DF_COUNT_W-1:0] SYNC_LAST = DF_COUNT_W'(EXPORT_SYNC_BITS - 1);
   localparam logic [DF_COUNT_W-1:0] MARKER_LAST = DF_COUNT_W'(MARKER_BITS - 1);
@@ -76,32 +76,32 @@ module mz_tcs_deframer
   end
 
   // Frame fields and flags
-  logic                               df_hold_far_q;
-  logic                               df_far_ack_q;
-  logic                               df_far_marker_q;
-  logic                               df_locked_q;
-  bits_t                              df_far_bits_q;
-  deframer_e                          df_state_q;
-  logic      [        DF_COUNT_W-1:0] df_count_q;
-  logic      [   EXPORT_HDR_BITS-1:0] df_header_q;
-  logic      [        PRE_COEF_W-2:0] df_coef_q;
-  logic      [   EXPORT_CRC_BITS-1:0] df_crc_q;
-  logic      [         DF_ONES_W-1:0] df_ones_q;
-  logic      [NIBBLE_W+PRE_TAP_W-1:0] coef_offset;
-  logic      [   EXPORT_CRC_BITS-1:0] crc_d;
-  logic      [         DF_ONES_W-1:0] ones_d;
-  bits_t                              header_rate;
-  logic                               header_rate_ok;
-  logic                               in_header;
-  logic                               in_coef;
-  logic                               coef_done;
-  logic                               body_done;
-  logic                               frame_good;
+  logic                                 df_hold_far_q;
+  logic                                 df_far_ack_q;
+  logic                                 df_far_marker_q;
+  logic                                 df_locked_q;
+  bits_t                                df_far_bits_q;
+  deframer_e                            df_state_q;
+  logic      [          DF_COUNT_W-1:0] df_count_q;
+  logic      [     EXPORT_HDR_BITS-1:0] df_header_q;
+  logic      [          PRE_COEF_W-2:0] df_coef_q;
+  logic      [     EXPORT_CRC_BITS-1:0] df_crc_q;
+  logic      [           DF_ONES_W-1:0] df_ones_q;
+  logic      [COEF_BIT_W+PRE_TAP_W-1:0] coef_offset;
+  logic      [     EXPORT_CRC_BITS-1:0] crc_d;
+  logic      [           DF_ONES_W-1:0] ones_d;
+  bits_t                                header_rate;
+  logic                                 header_rate_ok;
+  logic                                 in_header;
+  logic                                 in_coef;
+  logic                                 coef_done;
+  logic                                 body_done;
+  logic                                 frame_good;
 
   assign in_header = (df_count_q < COEF_FIRST);
   assign in_coef = !in_header && (df_count_q < CRC_FIRST);
-  assign coef_offset = (NIBBLE_W + PRE_TAP_W)'(df_count_q - COEF_FIRST);
-  assign coef_done = in_coef && (coef_offset[NIBBLE_W-1:0] == '1);
+  assign coef_offset = (COEF_BIT_W + PRE_TAP_W)'(df_count_q - COEF_FIRST);
+  assign coef_done = in_coef && (coef_offset[COEF_BIT_W-1:0] == '1);
   assign body_done = (df_count_q == BODY_LAST);
   assign header_rate = df_header_q[HDR_RATE_LSB+:BITS_W];
   assign header_rate_ok = (header_rate >= bits_t'(MIN_BITS)) && (header_rate <= bits_t'(MAX_BITS));
@@ -130,9 +130,9 @@ module mz_tcs_deframer
     frame_end    = 1'b0;
     case (df_state_q)
       DF_SEARCH: begin
+        count_d = '0;
         if (sync_match) begin
           state_d = DF_RECEIVE;
-          count_d = '0;
         end
       end
       DF_RECEIVE: begin
@@ -308,7 +308,7 @@ module mz_tcs_deframer
       df_wr_tap_q  <= '0;
       df_wr_coef_q <= '0;
     end else if (coef_wr) begin
-      df_wr_tap_q  <= coef_offset[NIBBLE_W+:PRE_TAP_W];
+      df_wr_tap_q  <= coef_offset[COEF_BIT_W+:PRE_TAP_W];
       df_wr_coef_q <= {df_coef_q, data_bit};
     end
   end
