@@ -36,6 +36,7 @@ rtl/ctl/mz_monitor.sv
 rtl/ctl/mz_seq.sv
 rtl/ctl/mz_snapshot.sv
 rtl/ctl/mz_seq_regs.sv
+rtl/ctl/mz_coef_window.sv
 rtl/ctl/mz_pair_regs.sv
 rtl/ctl/mz_ctl.sv
 rtl/mz_pair.sv

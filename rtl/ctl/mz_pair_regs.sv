@@ -37,128 +37,123 @@ module mz_pair_regs
   localparam marker_count_t MARKER_LAST = marker_count_t'(MARKER_BITS - 1);
 
   // Staged copies
-  logic                             manual_stage_q;
-  pair_state_e                      state_stage_q;
-  bits_t                            tx_bits_stage_q;
-  bits_t                            rx_bits_stage_q;
-  data_index_t                      commit_index_q;
-  data_index_t                      commit_index_prev_q;
-  logic                             commit_index_zero_q;
-  irq_t                             irq_enable_q;
+  logic                          manual_stage_q;
+  pair_state_e                   state_stage_q;
+  bits_t                         tx_bits_stage_q;
+  bits_t                         rx_bits_stage_q;
+  data_index_t                   commit_index_q;
+  data_index_t                   commit_index_prev_q;
+  logic                          commit_index_zero_q;
+  irq_t                          irq_enable_q;
 
   // Active copies
-  logic                             manual_q;
-  pair_state_e                      state_q;
-  bits_t                            tx_bits_q;
-  bits_t                            rx_bits_q;
+  logic                          manual_q;
+  pair_state_e                   state_q;
+  bits_t                         tx_bits_q;
+  bits_t                         rx_bits_q;
 
   // Pending requests and reset
-  logic                             commit_pending_q;
-  logic                             tx_index_pending_q;
-  logic                             rx_index_pending_q;
-  logic                             reset_pending_q;
-  logic                             in_reset_q;
+  logic                          commit_pending_q;
+  logic                          tx_index_pending_q;
+  logic                          rx_index_pending_q;
+  logic                          reset_pending_q;
+  logic                          in_reset_q;
 
-  irq_t                             irq_status_q;
-  count_t        [    COUNTERS-1:0] count_q;
-  count_t        [    COUNTERS-1:0] count_next_q;
+  irq_t                          irq_status_q;
+  count_t        [ COUNTERS-1:0] count_q;
+  count_t        [ COUNTERS-1:0] count_next_q;
 
   // Register decode
-  offset_t                          offset;
-  logic                             coef_sel;
-  logic                             reg_mapped;
-  logic                             reg_ro;
-  logic                             reg_range_err;
-  logic                             reg_err;
-  word_t                            reg_rdata;
-  logic                             reg_wr;
-  logic                             mode_wr;
-  logic                             rate_wr;
-  logic                             cmd_wr;
-  logic                             commit_index_wr;
-  logic                             irq_status_wr;
-  logic                             irq_enable_wr;
-  logic          [       CMD_W-1:0] cmd;
-  logic          [     STATE_W-1:0] wdata_state;
-  bits_t                            wdata_tx_bits;
-  bits_t                            wdata_rx_bits;
-  word_t                            status_word;
-  word_t                            cmd_word;
+  offset_t                       offset;
+  logic                          coef_sel;
+  logic                          reg_mapped;
+  logic                          reg_ro;
+  logic                          reg_range_err;
+  logic                          reg_err;
+  word_t                         reg_rdata;
+  logic                          reg_wr;
+  logic                          mode_wr;
+  logic                          rate_wr;
+  logic                          cmd_wr;
+  logic                          commit_index_wr;
+  logic                          irq_status_wr;
+  logic                          irq_enable_wr;
+  logic          [    CMD_W-1:0] cmd;
+  logic          [  STATE_W-1:0] wdata_state;
+  bits_t                         wdata_tx_bits;
+  bits_t                         wdata_rx_bits;
+  word_t                         status_word;
+  word_t                         cmd_word;
 
   // Values seen by a commit at this edge
-  logic                             manual_stage_d;
-  pair_state_e                      state_stage_d;
-  bits_t                            tx_bits_stage_d;
-  bits_t                            rx_bits_stage_d;
-  pair_state_e                      state_d;
+  logic                          manual_stage_d;
+  pair_state_e                   state_stage_d;
+  bits_t                         tx_bits_stage_d;
+  bits_t                         rx_bits_stage_d;
+  pair_state_e                   state_d;
 
-  logic                             boundary;
-  logic                             commit_now;
-  logic                             tx_next_data;
-  data_index_t                      index_target_q;
-  data_index_t                      index_target_prev_q;
-  logic                             index_target_zero_q;
-  bits_t                            index_tx_bits_q;
-  bits_t                            index_rx_bits_q;
-  logic                             tx_commit_index_hit;
-  logic                             tx_target_hit;
-  logic                             rx_commit_index_hit;
-  logic                             rx_target_hit;
-  bits_t                            index_tx_bits;
-  bits_t                            index_rx_bits;
-  logic                             tx_index_req;
-  logic                             rx_index_req;
-  marker_count_t                    marker_count_q;
-  logic                             marker_frame;
-  logic                             marker_last;
-  logic                             tx_index_hit;
-  logic                             rx_index_hit;
-  logic                             reset_req;
-  logic                             in_reset_d;
-  logic                             state_change;
-  logic                             manual_commit;
-  logic                             rate_load;
-  data_index_t                      rx_data_index;
+  logic                          boundary;
+  logic                          commit_now;
+  logic                          tx_next_data;
+  data_index_t                   index_target_q;
+  data_index_t                   index_target_prev_q;
+  logic                          index_target_zero_q;
+  bits_t                         index_tx_bits_q;
+  bits_t                         index_rx_bits_q;
+  logic                          tx_commit_index_hit;
+  logic                          tx_target_hit;
+  logic                          rx_commit_index_hit;
+  logic                          rx_target_hit;
+  bits_t                         index_tx_bits;
+  bits_t                         index_rx_bits;
+  logic                          tx_index_req;
+  logic                          rx_index_req;
+  marker_count_t                 marker_count_q;
+  logic                          marker_frame;
+  logic                          marker_last;
+  logic                          tx_index_hit;
+  logic                          rx_index_hit;
+  logic                          reset_req;
+  logic                          in_reset_d;
+  logic                          state_change;
+  logic                          manual_commit;
+  logic                          rate_load;
+  data_index_t                   rx_data_index;
 
-  irq_t                             irq_event;
-  logic          [    COUNTERS-1:0] count_event;
-  logic                             count_clear;
+  irq_t                          irq_event;
+  logic          [ COUNTERS-1:0] count_event;
+  logic                          count_clear;
 
-  // Coefficient decode
-  coef_space_e                      coef_space;
-  logic          [COEF_INDEX_W-1:0] coef_index;
-  logic                             coef_mapped;
-  logic                             coef_ro;
-  logic                             coef_blocked;
-  offset_t                          window_base;
-  offset_t                          window_end;
+  // Coefficient windows
+  pair_req_t                     coef_window_req;
+  logic                          coef_ready;
+  logic                          coef_err;
+  word_t                         coef_rdata;
 
   // Adaptive unit registers
-  logic                             adapt_mapped;
-  logic                             adapt_ro;
-  logic                             adapt_wr_err;
-  word_t                            adapt_rdata;
+  logic                          adapt_mapped;
+  logic                          adapt_ro;
+  logic                          adapt_wr_err;
+  word_t                         adapt_rdata;
 
   // Sequencer, snapshot and monitor registers
-  logic                             seq_mapped;
-  logic                             seq_ro;
-  logic                             seq_wr_err;
-  word_t                            seq_rdata;
-  logic                             seq_move;
-  pair_state_e                      seq_state;
-  logic                             seq_fail;
-  logic                             seq_lost;
-  logic                             seq_export_load;
-  logic                             seq_pre_load;
-  logic                             seq_guard;
-  snap_sel_t                        snap_hold;
-  snap_sel_t                        snap_wait;
-  logic                             snap_in_force;
-  logic                             snap_req_pending;
-  logic                             snap_release_pending;
-  logic          [   FFE_TAP_W-1:0] ffe_ref_tap;
-  logic                             coef_snap_wait;
-  logic                             coef_ref_tap;
+  logic                          seq_mapped;
+  logic                          seq_ro;
+  logic                          seq_wr_err;
+  word_t                         seq_rdata;
+  logic                          seq_move;
+  pair_state_e                   seq_state;
+  logic                          seq_fail;
+  logic                          seq_lost;
+  logic                          seq_export_load;
+  logic                          seq_pre_load;
+  logic                          seq_guard;
+  snap_sel_t                     snap_hold;
+  snap_sel_t                     snap_wait;
+  logic                          snap_in_force;
+  logic                          snap_req_pending;
+  logic                          snap_release_pending;
+  logic          [FFE_TAP_W-1:0] ffe_ref_tap;
 
   assign offset = req_i.offset;
   assign boundary = frame_i.last;
@@ -616,53 +611,35 @@ module mz_pair_regs
       .rx_cfg_o              (rx_cfg_o)
   );
 
-  // Decode the coefficient windows
-  always_comb begin
-    coef_space  = CS_PRE_STAGE;
-    coef_index  = '0;
-    coef_mapped = 1'b0;
-    for (int s = 0; s < COEF_SPACES; s++) begin
-      window_base = coef_base(coef_space_e'(s));
-      window_end  = window_base + offset_t'(coef_words(coef_space_e'(s), LANES) << BYTE_OFFSET_W);
-      if ((offset >= window_base) && (offset < window_end)) begin
-        coef_space  = coef_space_e'(s);
-        coef_index  = COEF_INDEX_W'((offset - window_base) >> BYTE_OFFSET_W);
-        coef_mapped = 1'b1;
-      end
-    end
-  end
+  // Pass coefficient accesses to the units
+  assign coef_window_req.valid  = req_i.valid & coef_sel;
+  assign coef_window_req.write  = req_i.write;
+  assign coef_window_req.offset = req_i.offset;
+  assign coef_window_req.wdata  = req_i.wdata;
 
-  assign coef_ro = (coef_space == CS_PRE_ACTIVE);
-
-  // The reference tap of the equalizer is fixed by RX_FFE_REF
-  assign coef_ref_tap = (coef_space == CS_FFE) & (coef_index == COEF_INDEX_W'(ffe_ref_tap));
-
-  // Hold back an access to a set whose snapshot is requested but not yet in
-  // force: any echo access, and reads of the equalizer and feedback sets
-  assign coef_snap_wait = ((coef_space == CS_EC) & snap_wait[SNAP_EC_BIT]) |
-                          (~req_i.write & (coef_space == CS_FFE) & snap_wait[SNAP_FFE_BIT]) |
-                          (~req_i.write & (coef_space == CS_DFE) & snap_wait[SNAP_DFE_BIT]);
-
-  // Refuse what no unit may take: unmapped or unbuilt spaces, a read-only
-  // bank or a pair in reset. A waiting access ends here too if the pair
-  // enters reset. The units refuse writes to a bank in use themselves.
-  assign coef_blocked = ~coef_mapped | ~SPACES_BUILT[coef_space] | in_reset_q |
-                        (req_i.write & (coef_ro | coef_ref_tap));
-
-  assign coef_req_o.valid = req_i.valid & coef_sel & ~coef_blocked & ~coef_snap_wait;
-  assign coef_req_o.write = req_i.write;
-  assign coef_req_o.space = coef_space;
-  assign coef_req_o.index = coef_index;
-  assign coef_req_o.wdata = req_i.wdata;
+  mz_coef_window #(
+      .LANES       (LANES),
+      .SPACES_BUILT(SPACES_BUILT)
+  ) u_coef_window (
+      .req_i        (coef_window_req),
+      .in_reset_i   (in_reset_q),
+      .snap_wait_i  (snap_wait),
+      .ffe_ref_tap_i(ffe_ref_tap),
+      .coef_req_o   (coef_req_o),
+      .coef_rsp_i   (coef_rsp_i),
+      .ready_o      (coef_ready),
+      .err_o        (coef_err),
+      .rdata_o      (coef_rdata)
+  );
 
   // Respond
   always_comb begin
     rsp_o = '0;
     if (req_i.valid) begin
       if (coef_sel) begin
-        rsp_o.ready = coef_blocked | coef_rsp_i.done;
-        rsp_o.err   = coef_blocked | coef_rsp_i.err;
-        rsp_o.rdata = coef_rsp_i.rdata;
+        rsp_o.ready = coef_ready;
+        rsp_o.err   = coef_err;
+        rsp_o.rdata = coef_rdata;
       end else begin
         rsp_o.ready = 1'b1;
         rsp_o.err   = reg_err;
