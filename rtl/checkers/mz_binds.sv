@@ -15,6 +15,7 @@ bind mz_nlms mz_nlms_checker #(.DIV_W(DIV_W)) u_nlms_checker (.*);
 bind mz_rx mz_rx_checker u_rx_checker (.*);
 bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
 bind mz_pair_regs mz_ctl_checker u_ctl_checker (.*);
+bind mz_seq mz_seq_checker u_seq_checker (.*);
 
 // Run the proved schedule, divisor and update properties in simulation too
 bind mz_ec mz_ec_schedule_props u_schedule_props (

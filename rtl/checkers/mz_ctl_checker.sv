@@ -3,24 +3,36 @@ module mz_ctl_checker
   import mz_pkg::*;
   import mz_ctl_pkg::*;
 (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input frame_t                                   frame_i,
-    input pair_req_t                                req_i,
-    input reg_rsp_t                                 rsp_o,
-    input pair_ctl_t                                cfg_o,
-    input adapt_cfg_t                               adapt_cfg_o,
-    input coef_req_t                                coef_req_o,
-    input coef_rsp_t                                coef_rsp_i,
-    input logic       [                  CMD_W-1:0] cmd,
-    input logic                                     commit_pending_q,
-    input logic                                     tx_index_pending_q,
-    input logic                                     rx_index_pending_q,
-    input logic                                     reset_pending_q,
-    input logic                                     in_reset_q,
-    input irq_t                                     irq_status_q,
-    input count_t     [               COUNTERS-1:0] count_q,
-    input logic       [$clog2(MARKER_BITS + 1)-1:0] marker_count_q
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input frame_t                                    frame_i,
+    input pair_req_t                                 req_i,
+    input reg_rsp_t                                  rsp_o,
+    input pair_ctl_t                                 cfg_o,
+    input adapt_cfg_t                                adapt_cfg_o,
+    input coef_req_t                                 coef_req_o,
+    input coef_rsp_t                                 coef_rsp_i,
+    input logic        [                  CMD_W-1:0] cmd,
+    input logic                                      commit_pending_q,
+    input logic                                      tx_index_pending_q,
+    input logic                                      rx_index_pending_q,
+    input logic                                      reset_pending_q,
+    input logic                                      in_reset_q,
+    input irq_t                                      irq_status_q,
+    input count_t      [               COUNTERS-1:0] count_q,
+    input logic        [$clog2(MARKER_BITS + 1)-1:0] marker_count_q,
+    input rx_cfg_t                                   rx_cfg_o,
+    input pair_state_e                               state_q,
+    input pair_state_e                               state_d,
+    input logic                                      manual_commit,
+    input logic                                      in_reset_d,
+    input logic                                      seq_move,
+    input logic                                      seq_fail,
+    input logic                                      seq_lost,
+    input logic                                      snap_in_force,
+    input logic                                      snap_req_pending,
+    input logic                                      snap_release_pending,
+    input snap_sel_t                                 snap_wait
 );
 
   default clocking cb @(posedge clk_i);
@@ -168,6 +180,81 @@ module mz_ctl_checker
       adapt_cfg_o.dc_shift >= DC_SHIFT_W'(RX_DC_SHIFT_MIN) &&
       adapt_cfg_o.dc_shift <= DC_SHIFT_W'(RX_DC_SHIFT_MAX))
   else $error("adaptive configuration out of range");
+
+  // Sequencer
+  a_state_source :
+  assert property (state_d != state_q |-> in_reset_d || manual_commit || seq_move)
+  else $error("state changed without a reset, a manual commit or the sequencer");
+
+  a_fail_entry :
+  assert property (state_d == ST_FAIL && state_q != ST_FAIL && !manual_commit |-> seq_fail)
+  else $error("FAIL entered without the sequencer's failure");
+
+  a_fail_flag :
+  assert property (seq_fail |=> irq_status_q[IRQ_FAIL])
+  else $error("IRQ_STATUS.FAIL not set on a failure");
+
+  a_lost_flag :
+  assert property (seq_lost |-> state_q == ST_DATA && state_d == ST_SILENCE)
+  else $error("loss of signal outside DATA or without the move to SILENCE");
+
+  a_lost_count :
+  assert property (seq_lost |=> irq_status_q[IRQ_SIGNAL_LOST])
+  else $error("IRQ_STATUS.SIGNAL_LOST not set on a loss");
+
+  a_guard_state :
+  assert property (adapt_cfg_o.guard |-> state_q inside {ST_ECHO_TRAIN, ST_FAR_TRAIN,
+                                                          ST_DUPLEX_TRAIN})
+  else $error("guard outside ECHO_TRAIN, FAR_TRAIN and DUPLEX_TRAIN");
+
+  a_ffe_on_state :
+  assert property (rx_cfg_o.ffe_on |-> !(state_q inside {ST_IDLE, ST_SILENCE, ST_FAIL}))
+  else $error("equalizer started in IDLE, SILENCE or FAIL");
+
+  a_ffe_on_start :
+  assert property ($rose(rx_cfg_o.ffe_on) |-> state_q == ST_FAR_TRAIN)
+  else $error("equalizer started outside FAR_TRAIN");
+
+  a_export_load :
+  assert property (cfg_o.export_load |-> boundary && state_q == ST_DUPLEX_TRAIN &&
+      state_d == ST_DFE_EXPORT)
+  else $error("export bank loaded outside the move into DFE_EXPORT");
+
+  a_rx_cfg_at_boundary :
+  assert property (!boundary |=> $stable(rx_cfg_o) || in_reset)
+  else $error("receiver configuration changed inside a frame");
+
+  // Snapshots
+  a_snap_after_request :
+  assert property ($rose(
+      snap_in_force
+  ) |-> $past(
+      boundary && (snap_req_pending || cmd[CMD_SNAP_REQ]) && !cmd[CMD_SNAP_RELEASE]
+  ))
+  else $error("snapshot in force without a request");
+
+  a_snap_at_boundary :
+  assert property (!boundary |=> $stable(snap_in_force) || in_reset)
+  else $error("snapshot started or ended inside a frame");
+
+  a_snap_release_ends :
+  assert property (boundary && snap_release_pending |=> !snap_in_force)
+  else $error("snapshot still in force after its release");
+
+  a_snap_holds :
+  assert property ((adapt_cfg_o.snap_ec || rx_cfg_o.snap_ffe || rx_cfg_o.snap_dfe) |->
+      snap_in_force)
+  else $error("set held without a snapshot in force");
+
+  a_snap_reset :
+  assert property (in_reset |-> !snap_in_force && !snap_req_pending)
+  else $error("snapshot in a pair in reset");
+
+  a_snap_wait :
+  assert property (coef_req_o.valid |-> !(coef_req_o.space == CS_EC && snap_wait[SNAP_EC_BIT]) &&
+      !(!coef_req_o.write && coef_req_o.space == CS_FFE && snap_wait[SNAP_FFE_BIT]) &&
+      !(!coef_req_o.write && coef_req_o.space == CS_DFE && snap_wait[SNAP_DFE_BIT]))
+  else $error("access to a set passed before its snapshot is in force");
 
   // Register and coefficient handshakes
   a_rsp_needs_req :

@@ -1,0 +1,113 @@
+// Sequencer checker, one per pair
+module mz_seq_checker
+  import mz_pkg::*;
+  import mz_ctl_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input frame_t      frame_i,
+    input role_e       role_i,
+    input logic        in_reset_i,
+    input pair_state_e state_i,
+    input logic        move_o,
+    input pair_state_e move_state_o,
+    input logic        fail_o,
+    input fail_cause_e decide_cause,
+    input fail_cause_e fail_cause_q,
+    input segment_e    segment_q,
+    input seq_len_t    count_q,
+    input logic        guard_q,
+    input logic        quiet_done_q,
+    input logic        ack_sent_q
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  logic boundary;
+
+  assign boundary = frame_i.last;
+
+  // Moves of the sequence
+  function automatic bit legal_move(pair_state_e from, pair_state_e to, role_e role);
+    case (from)
+      ST_IDLE: return to == ST_SILENCE;
+      ST_SILENCE:
+      return to == ST_FAIL || to == ((role == ROLE_MASTER) ? ST_ECHO_TRAIN : ST_FAR_TRAIN);
+      ST_ECHO_TRAIN: return to inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN, ST_FAIL};
+      ST_FAR_TRAIN: return to inside {ST_ECHO_TRAIN, ST_DUPLEX_TRAIN};
+      ST_DUPLEX_TRAIN: return to inside {ST_DFE_EXPORT, ST_FAIL};
+      ST_DFE_EXPORT: return to inside {ST_SWITCHOVER, ST_FAIL};
+      ST_SWITCHOVER: return to inside {ST_DATA, ST_FAIL};
+      ST_DATA: return to == ST_SILENCE;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  a_move_at_boundary :
+  assert property (move_o |-> boundary && !in_reset_i)
+  else $error("sequencer moved inside a frame or in reset");
+
+  a_move_legal :
+  assert property (move_o |-> legal_move(state_i, move_state_o, role_i))
+  else $error("sequencer moved from %0d to %0d", state_i, move_state_o);
+
+  a_move_changes :
+  assert property (move_o |-> move_state_o != state_i)
+  else $error("sequencer move to the same state");
+
+  // Failures
+  a_fail_cause :
+  assert property (fail_o |-> decide_cause != CAUSE_NONE)
+  else $error("FAIL without a cause");
+
+  a_cause_kept :
+  assert property (fail_cause_q != CAUSE_NONE && !in_reset_i && !fail_o |=> $stable(
+      fail_cause_q
+  ) || in_reset_i)
+  else $error("failure cause changed without a pair reset");
+
+  a_cause_range :
+  assert property (fail_cause_q <= CAUSE_EXPORT)
+  else $error("failure cause out of range");
+
+  // Segments, counts and flags
+  a_segment_range :
+  assert property (segment_q <= SEG_DATA)
+  else $error("segment out of range");
+
+  a_count_first :
+  assert property (move_o |=> count_q == '0)
+  else $error("segment count not 0 in the first frame of a state");
+
+  a_count_step :
+  assert property (!boundary && !in_reset_i |=> $stable(count_q) || in_reset_i)
+  else $error("segment count changed inside a frame");
+
+  a_guard_state :
+  assert property (guard_q |-> state_i inside {ST_ECHO_TRAIN, ST_FAR_TRAIN, ST_DUPLEX_TRAIN})
+  else $error("guard outside a training state");
+
+  a_quiet_silence :
+  assert property (quiet_done_q |-> state_i == ST_SILENCE)
+  else $error("quiet count reached outside SILENCE");
+
+  a_ack_sent_clear :
+  assert property (move_o && move_state_o == ST_DFE_EXPORT |=> !ack_sent_q)
+  else $error("ACK_SENT not cleared on entry to DFE_EXPORT");
+
+  // Coverage of the sequence
+  c_echo_final :
+  cover property (move_o && move_state_o == ST_DUPLEX_TRAIN);
+  c_export :
+  cover property (move_o && move_state_o == ST_SWITCHOVER);
+  c_data :
+  cover property (move_o && move_state_o == ST_DATA);
+  c_lost :
+  cover property (move_o && state_i == ST_DATA);
+  c_fail :
+  cover property (fail_o);
+
+endmodule
