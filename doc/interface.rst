@@ -310,6 +310,11 @@ Bit   Name                  Action
 7     ``SNAP_RELEASE``      Release the snapshot
 ===== ===================== ===============================================================
 
+The receive half compares ``RX_DATA_INDEX`` at each frame boundary. That
+counter is zero outside data mode, so a receive half with ``COMMIT_INDEX``
+at 0 takes effect at the next frame boundary while the receiver is out of
+data mode.
+
 ``STATUS`` fields: bits 3:0 ``STATE`` (active), bits 6:4 ``TX_BITS``
 (active), bits 10:8 ``RX_BITS`` (active), bit 12 ``SHP_BANK`` (bank in use
 this frame), bit 13 ``IN_RESET``, bit 14 ``SNAP_IN_FORCE``, bit 15
@@ -530,4 +535,6 @@ FFE or DFE write and that tap's LMS update       In one cycle, the written value
 Deframer and APB write one staging-bank tap      In one cycle, the deframer's value is kept
 Deframer and APB write ``RATE`` in one cycle     ``RX_BITS`` takes the far end's rate and
                                                  ``TX_BITS`` the written value
+Deframer's rate load and ``COMMIT`` at one       Both copies of ``RX_BITS`` take the far end's
+frame boundary                                   rate, and ``TX_BITS`` the committed value
 ================================================ =================================================
