@@ -256,6 +256,64 @@ int mz_model_vit_metric(int pair, int state);
 int mz_model_vit_best(int pair);
 void mz_model_vit_ties(int pair, int *acs_ties, int *best_ties);
 
+/*
+ * Sequencer and monitors of one pair. Call mz_model_seq_symbol once for
+ * each symbol n of a running pair, after the receive call for n, at the
+ * boundary that ends frame n. mz_model_pair_reset clears the pair's
+ * sequencer, monitors and counts, and the first running frame after it is
+ * IDLE.
+ *
+ * mz_model_seq_set takes the value in force of one register, by its offset
+ * in the pair window: SEQ_CTRL, RX_FFE_CTRL (START), MON_CTRL and SEQ_QUIET
+ * to SEQ_LOS_COUNT. Set a value in force from frame n + 1 after the call
+ * for n. The values keep through mz_model_pair_reset.
+ *
+ * mz_model_seq_guard gives the guard flag of the symbol of the frame in
+ * progress, for the receive call of that symbol.
+ *
+ * Inputs of mz_model_seq_symbol, all of symbol n:
+ *   role         CHIP_CTRL.ROLE in force in frame n
+ *   manual       MODE.MANUAL in force in frame n
+ *   manual_next  MODE.MANUAL in force in frame n + 1
+ *   forced       MODE.STATE if a commit at this boundary sets the state,
+ *                else -1
+ *   dg0, res0    dg_0(n) and residual_0(n), Q1.18
+ *   e            e(n), Q0.15, 0 where the receiver gives no error
+ *   growth_valid, growth  best-metric growth of a receive DATA symbol
+ *   rx_first     1 if symbol n is receive DATA symbol 0
+ *   rx_data      1 if the receiver is in data mode for symbol n
+ *   hold_far, far_ack, far_marker, ack_sent  EXPORT_STATUS flags after
+ *                symbol n
+ *   tx_data      1 if the transmitter sent a DATA symbol in frame n
+ * Outputs: the state of frame n + 1 and the events of this boundary
+ * (MZ_MODEL_SEQ_*). The monitors hold their values after the update at the
+ * end of slot 44 of frame n; SEQ_STATUS (ENERGY from those monitors) and
+ * SEQ_COUNT are those of frame n + 1.
+ */
+#define MZ_MODEL_SEQ_FAIL 1
+#define MZ_MODEL_SEQ_SIGNAL_LOST 2
+#define MZ_MODEL_SEQ_EXPORT_ENTRY 4
+#define MZ_MODEL_SEQ_SWITCH_ENTRY 8
+
+#define MZ_MODEL_MON_PWR_D 0
+#define MZ_MODEL_MON_PWR_R 1
+#define MZ_MODEL_MON_PWR_E 2
+#define MZ_MODEL_MON_PWR_ED 3
+#define MZ_MODEL_MON_PM_GROWTH 4
+
+void mz_model_seq_set(int pair, int offset, unsigned value);
+int mz_model_seq_guard(int pair);
+void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
+                         int forced, int dg0, int res0, int e,
+                         int growth_valid, int growth, int rx_first,
+                         int rx_data, int hold_far, int far_ack,
+                         int far_marker, int ack_sent, int tx_data,
+                         int *next_state, int *events);
+int mz_model_seq_status(int pair);
+int mz_model_seq_count(int pair);
+int mz_model_seq_monitor(int pair, int which);
+int mz_model_seq_state(int pair);
+
 /* Calls refused so far for a bad argument (each also printed) */
 /* Saturated halves (0 to 2) of the last receive call's pass, both phases of that pass */
 int mz_model_ec_pass_half_sat(int pair);

@@ -2047,6 +2047,141 @@ static void test_decoder(void) {
   check("metrics cleared", mz_model_vit_metric(0, 5), 0);
 }
 
+/* Sequencer: one symbol with the export flags clear */
+static int seq_step(int pair, int role, int dg0, int res0, int e, int *events) {
+  int next;
+  mz_model_seq_symbol(pair, role, 0, 0, -1, dg0, res0, e, 0, 0, 0, 0, 0, 0, 0,
+                      0, 0, &next, events);
+  return next;
+}
+
+/* Frames spent in each state until the state differs from the given one */
+static int seq_run(int pair, int role, int state, int res0, int limit,
+                   int *next, int *events) {
+  int frames = 0;
+  do {
+    *next = seq_step(pair, role, 0, res0, 0, events);
+    frames++;
+  } while (*next == state && frames < limit);
+  return frames;
+}
+
+static void seq_short_segments(int pair) {
+  mz_model_seq_set(pair, 0x1C0, 3);
+  mz_model_seq_set(pair, 0x1C4, 5);
+  mz_model_seq_set(pair, 0x1C8, 4);
+  mz_model_seq_set(pair, 0x1CC, 6);
+  mz_model_seq_set(pair, 0x1D0, 3);
+  mz_model_seq_set(pair, 0x1D4, 2);
+  mz_model_seq_set(pair, 0x1DC, 40);
+  mz_model_seq_set(pair, 0x1F0, 4);
+  mz_model_seq_set(pair, 0x02C, 1);
+}
+
+static void test_sequencer(void) {
+  int next;
+  int events;
+  int frames;
+  int64_t power;
+
+  group("sequencer and monitors");
+  mz_model_init(4);
+
+  /* Check the monitor update against the formula */
+  next = seq_step(0, MASTER, 1000, -300, 200, &events);
+  check("monitor D, first symbol", mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_D),
+        (1000 * 1000 >> 6) >> 10);
+  check("monitor R, first symbol", mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_R),
+        (300 * 300 >> 6) >> 10);
+  check("monitor E, first symbol", mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_E),
+        (200 * 200) >> 10);
+  check("monitor ED, first symbol", mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_ED),
+        (300 * 300 >> 6) >> 6);
+  power = (300 * 300 >> 6) >> 6;
+  next = seq_step(0, MASTER, 0, 0, 0, &events);
+  check("monitor ED decays with a rounding-down shift",
+        mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_ED), power + ((0 - power) >> 6) - 0);
+  check("IDLE without ENABLE", next, ST_IDLE);
+  power = mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_D);
+  next = seq_step(0, MASTER, -0x80000, 0, 0, &events);
+  check("monitor D saturates V at 2^32 - 1", mz_model_seq_monitor(0, MZ_MODEL_MON_PWR_D),
+        power + ((0xFFFFFFFFll - power) >> 10));
+
+  /* Walk a master through every segment with short lengths */
+  mz_model_pair_reset(1);
+  seq_short_segments(1);
+  check("master leaves IDLE", seq_step(1, MASTER, 0, 0, 0, &events), ST_SILENCE);
+  check("segment 1", mz_model_seq_status(1) & 0xF, 1);
+  frames = seq_run(1, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("master quiet for SEQ_QUIET symbols", frames, 3);
+  check("master to ECHO_TRAIN", next, ST_ECHO_TRAIN);
+  check("guard in the first symbols", (mz_model_seq_status(1) >> 6) & 1, 1);
+  check("guard flag for the receive call", mz_model_seq_guard(1), 1);
+  frames = seq_run(1, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  check("segment 2 length", frames, 5);
+  check("master to FAR_TRAIN", next, ST_FAR_TRAIN);
+  frames = seq_run(1, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  check("segment 3 length", frames, 4);
+  check("segment 4", mz_model_seq_status(1) & 0xF, 4);
+  frames = seq_run(1, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  check("segment 4 length", frames, 6);
+  check("ERLE check passes on equal zero powers", next, ST_DUPLEX_TRAIN);
+  frames = seq_run(1, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
+  check("segment 5 length", frames, 3);
+  check("DFE_EXPORT after the MSE check", next, ST_DFE_EXPORT);
+  check("export entry event", events, MZ_MODEL_SEQ_EXPORT_ENTRY);
+
+  /* Take the handshake and the switch-over, then lose the signal */
+  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 1, 0,
+                      &next, &events);
+  check("marker counts as the acknowledge", next, ST_SWITCHOVER);
+  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 1, 1, 1, 0, 1, 1, 1,
+                      &next, &events);
+  check("DATA once both ends send and receive DATA", next, ST_DATA);
+  check("segment 7 in DATA", mz_model_seq_status(1) & 0xF, 7);
+  frames = seq_run(1, MASTER, ST_DATA, 0, 100, &next, &events);
+  check("loss after SEQ_LOS_COUNT quiet symbols", frames, 4);
+  check("loss returns to SILENCE", next, ST_SILENCE);
+  check("loss event", events, MZ_MODEL_SEQ_SIGNAL_LOST);
+
+  /* A slave waits for onset without a time limit */
+  mz_model_pair_reset(2);
+  seq_short_segments(2);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  frames = seq_run(2, SLAVE, ST_SILENCE, 0, 200, &next, &events);
+  check("slave waits in SILENCE past the timeout", frames, 200);
+  check("slave ONSET_WAIT", (mz_model_seq_status(2) >> 4) & 1, 1);
+  next = seq_step(2, SLAVE, 0, 40000, 0, &events);
+  check("slave onset on the first loud symbol", next, ST_FAR_TRAIN);
+  check("slave segment 2", mz_model_seq_status(2) & 0xF, 2);
+
+  /* Fail by silence timeout and by the ERLE check */
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  frames = seq_run(3, MASTER, ST_SILENCE, 40000, 100, &next, &events);
+  check("silence timeout length", frames, 40);
+  check("silence timeout fails", next, ST_FAIL);
+  check("FAIL event", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 1", (mz_model_seq_status(3) >> 8) & 7, 1);
+  check("FAIL holds", seq_step(3, MASTER, 0, 0, 0, &events), ST_FAIL);
+
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  mz_model_seq_set(3, 0x1E4, 5);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  do {
+    next = seq_step(3, MASTER, 2000, 1000, 0, &events);
+  } while (next == ST_ECHO_TRAIN);
+  check("ERLE check fails at 6 dB against 5", next, ST_FAIL);
+  check("cause 2", (mz_model_seq_status(3) >> 8) & 7, 2);
+  mz_model_pair_reset(3);
+  check("pair reset clears the cause", mz_model_seq_status(3), 0);
+}
+
 int main(void) {
   test_helpers();
   test_crc();
@@ -2075,6 +2210,7 @@ int main(void) {
   test_trellis_branches();
   test_acs_rules();
   test_decoder();
+  test_sequencer();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
