@@ -102,6 +102,7 @@ module mz_tb;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tx_pam_all";
+    void'($value$plusargs("ERROR_LIMIT=%d", tb_error_limit));
     void'($urandom(seed));
     tb_info($sformatf("seed %0d", seed));
 

@@ -26,6 +26,11 @@ class mz_tb_channel;
 
   int noise_sd;
   int noise_seed;
+
+  // Far-end test source: a random 2-PAM level held for both samples of a symbol
+  int far_level;
+  int far_sign;
+  longint unsigned far_samples;
   longint unsigned samples;
   longint unsigned underruns;
 
@@ -62,6 +67,19 @@ class mz_tb_channel;
     return 1;
   endfunction
 
+  // Channel with no echo path, so the ADC sees only noise and the far-end source
+  function void quiet();
+    taps.delete();
+    source  = "quiet";
+    enabled = 1;
+    tb_info($sformatf("pair %0d: quiet channel", pair));
+  endfunction
+
+  function void set_far(int level);
+    far_level = level;
+    tb_info($sformatf("pair %0d: far-end source at level %0d", pair, level));
+  endfunction
+
   function void set_noise(int sd, int seed);
     noise_sd   = sd;
     noise_seed = seed;
@@ -90,7 +108,7 @@ class mz_tb_channel;
               "pair %0d: echo channel takes ADC sample k from DAC-rate output 2k %0d", pair, offset
               ));
     end
-    if (offset_set) begin
+    if (offset_set && taps.size() != 0) begin
       index = 2 * k + offset;
       if (index >= longint'(dac_count)) begin
         underruns++;
@@ -107,6 +125,9 @@ class mz_tb_channel;
     if (noise_sd != 0) noise = $dist_normal(noise_seed, 0, noise_sd);
     v = (acc >>> CHANNEL_TABLE_SHIFT) + noise;
     v = (v + (1 << (CHANNEL_ADC_SHIFT - 1))) >>> CHANNEL_ADC_SHIFT;
+    if (far_samples % 2 == 0) far_sign = $urandom_range(1, 0) ? 1 : -1;
+    far_samples++;
+    v += far_sign * far_level;
     if (v > 32767) v = 32767;
     if (v < -32768) v = -32768;
     samples++;

@@ -65,43 +65,121 @@ localparam int unsigned REG_RX_DC = 'h144;
 localparam int unsigned NLMS_GEARS = 4;
 localparam int unsigned NLMS_GEAR_LENS = 3;
 
-// Adaptive registers that the reference does not model: mapped, not checked
-localparam int unsigned ADAPT_UNMODELLED_COUNT = 33;
-localparam int unsigned ADAPT_UNMODELLED[ADAPT_UNMODELLED_COUNT] = '{
-    'h02C,
-    'h030,
+localparam int unsigned REG_RX_FFE_CTRL = 'h148;
+localparam int unsigned REG_RX_FFE_REF = 'h14C;
+localparam int unsigned REG_RX_DFE_CTRL = 'h150;
+localparam int unsigned REG_RX_TIMING = 'h154;
+localparam int unsigned REG_RX_PHASE = 'h158;
+localparam int unsigned REG_RX_TIMING_INT = 'h15C;
+localparam int unsigned REG_MON_CTRL = 'h180;
+localparam int unsigned REG_MON_PWR_D = 'h184;
+localparam int unsigned REG_MON_PWR_R = 'h188;
+localparam int unsigned REG_MON_PWR_E = 'h18C;
+localparam int unsigned REG_MON_PWR_ED = 'h190;
+localparam int unsigned REG_MON_PM_GROWTH = 'h194;
+localparam int unsigned REG_SEQ_QUIET = 'h1C0;
+localparam int unsigned REG_SEQ_SEG2 = 'h1C4;
+localparam int unsigned REG_SEQ_SEG3 = 'h1C8;
+localparam int unsigned REG_SEQ_SEG4 = 'h1CC;
+localparam int unsigned REG_SEQ_SEG5 = 'h1D0;
+localparam int unsigned REG_SEQ_GUARD = 'h1D4;
+localparam int unsigned REG_SEQ_EXPORT_TIMEOUT = 'h1D8;
+localparam int unsigned REG_SEQ_SILENCE_TIMEOUT = 'h1DC;
+localparam int unsigned REG_SEQ_ED_LEVEL = 'h1E0;
+localparam int unsigned REG_SEQ_ERLE_MIN = 'h1E4;
+localparam int unsigned REG_SEQ_MSE_MAX = 'h1E8;
+localparam int unsigned REG_SEQ_LOS_METRIC = 'h1EC;
+localparam int unsigned REG_SEQ_LOS_COUNT = 'h1F0;
+
+// Sequencer, receiver and monitor settings: how a write takes effect
+typedef enum int {
+  TAKE_DIRECT,
+  TAKE_BOUNDARY,
+  TAKE_COMMIT
+} take_e;
+
+typedef struct {
+  int unsigned offset;
+  logic [31:0] reset;
+  take_e take;
+} seq_reg_t;
+
+localparam int unsigned SEQ_REGS = 20;
+localparam seq_reg_t SEQ_REG_LIST[SEQ_REGS] = '{
+    '{'h02C, 32'h0000_0000, TAKE_BOUNDARY},
+    '{'h030, 32'h0000_0000, TAKE_DIRECT},
+    '{'h148, 32'h1000_0A0A, TAKE_COMMIT},
+    '{'h14C, 32'h0004_0000, TAKE_COMMIT},
+    '{'h150, 32'h0000_000A, TAKE_COMMIT},
+    '{'h154, 32'h0001_040C, TAKE_COMMIT},
+    '{'h180, 32'h0000_060A, TAKE_COMMIT},
+    '{'h1C0, 32'd2048, TAKE_COMMIT},
+    '{'h1C4, 32'd16384, TAKE_COMMIT},
+    '{'h1C8, 32'd16384, TAKE_COMMIT},
+    '{'h1CC, 32'd32768, TAKE_COMMIT},
+    '{'h1D0, 32'd32768, TAKE_COMMIT},
+    '{'h1D4, 32'd1024, TAKE_COMMIT},
+    '{'h1D8, 32'd65536, TAKE_COMMIT},
+    '{'h1DC, 32'd524288, TAKE_COMMIT},
+    '{'h1E0, 32'h0001_0000, TAKE_COMMIT},
+    '{'h1E4, 32'd31623, TAKE_COMMIT},
+    '{'h1E8, 32'h0004_0000, TAKE_COMMIT},
+    '{'h1EC, 32'h0001_9000, TAKE_COMMIT},
+    '{'h1F0, 32'd256, TAKE_COMMIT}
+};
+
+// Read-only registers of the sequencer, receiver and monitors
+localparam int unsigned SEQ_RO_REGS = 13;
+localparam int unsigned SEQ_RO_LIST[SEQ_RO_REGS] = '{
     'h034,
     'h038,
     'h060,
     'h064,
     'h068,
     'h080,
-    'h148,
-    'h14C,
-    'h150,
-    'h154,
     'h158,
     'h15C,
-    'h180,
     'h184,
     'h188,
     'h18C,
     'h190,
-    'h194,
-    'h1C0,
-    'h1C4,
-    'h1C8,
-    'h1CC,
-    'h1D0,
-    'h1D4,
-    'h1D8,
-    'h1DC,
-    'h1E0,
-    'h1E4,
-    'h1E8,
-    'h1EC,
-    'h1F0
+    'h194
 };
+
+// SEQ_STATUS fields
+localparam int unsigned SEQ_SEGMENT_MASK = 'hF;
+localparam int unsigned SEQ_ONSET_WAIT = 4;
+localparam int unsigned SEQ_ENERGY = 5;
+localparam int unsigned SEQ_GUARD_BIT = 6;
+localparam int unsigned SEQ_RX_DATA = 7;
+localparam int unsigned SEQ_FAIL_CAUSE_LSB = 8;
+localparam int unsigned SEQ_FFE_ON = 11;
+localparam int unsigned SEQ_COUNT_MAX = (1 << 20) - 1;
+
+// Monitors as the model numbers them
+localparam int MON_PWR_D = 0;
+localparam int MON_PWR_R = 1;
+localparam int MON_PWR_E = 2;
+localparam int MON_PWR_ED = 3;
+localparam int MON_PM_GROWTH = 4;
+localparam int MONITORS = 5;
+localparam int unsigned MON_UPDATE_SLOT = 44;
+localparam int unsigned RX_INDEX_SLOT = 39;
+
+// Sequencer events of a boundary
+localparam int SEQ_EVENT_FAIL = 1;
+localparam int SEQ_EVENT_SIGNAL_LOST = 2;
+localparam int SEQ_EVENT_EXPORT_ENTRY = 4;
+localparam int SEQ_EVENT_SWITCH_ENTRY = 8;
+
+// SNAP_SEL bits
+localparam int SNAP_EC = 0;
+localparam int SNAP_FFE = 1;
+localparam int SNAP_DFE = 2;
+
+// Coefficient widths of the receiver windows
+localparam int unsigned FFE_COEF_W = 24;
+localparam int unsigned DFE_COEF_W = 24;
 
 // Reset values of the modelled adaptive registers
 localparam int NLMS_LEAK_RESET = 8;
@@ -171,9 +249,10 @@ typedef enum int {
   CNT_RX_OVERRUN  = 1,
   CNT_DAC_UNDER   = 2,
   CNT_ADC_OVER    = 3,
-  CNT_ADC_UNDER   = 4
+  CNT_ADC_UNDER   = 4,
+  CNT_SIGNAL_LOST = 5
 } counter_e;
-localparam int unsigned COUNTERS = 5;
+localparam int unsigned COUNTERS = 6;
 
 // Model symbol kinds
 localparam int KIND_ZERO = 0;
@@ -308,6 +387,40 @@ import "DPI-C" function void mz_model_ec_totals(
   output int coef_sat_total
 );
 
+import "DPI-C" function void mz_model_seq_set(
+  input int pair,
+  input int offset,
+  input int unsigned value
+);
+import "DPI-C" function int mz_model_seq_guard(input int pair);
+import "DPI-C" function void mz_model_seq_symbol(
+  input  int pair,
+  input  int role,
+  input  int manual,
+  input  int manual_next,
+  input  int forced,
+  input  int dg0,
+  input  int res0,
+  input  int e,
+  input  int growth_valid,
+  input  int growth,
+  input  int rx_first,
+  input  int rx_data,
+  input  int hold_far,
+  input  int far_ack,
+  input  int far_marker,
+  input  int ack_sent,
+  input  int tx_data,
+  output int next_state,
+  output int events
+);
+import "DPI-C" function int mz_model_seq_status(input int pair);
+import "DPI-C" function int mz_model_seq_count(input int pair);
+import "DPI-C" function int mz_model_seq_monitor(
+  input int pair,
+  input int which
+);
+
 // Error accounting
 int unsigned tb_errors;
 int unsigned tb_error_limit = 50;
@@ -333,6 +446,10 @@ endfunction
 
 function automatic int sext16(longint value);
   return int'(signed'(16'(value)));
+endfunction
+
+function automatic int sext24(longint value);
+  return int'(signed'(24'(value)));
 endfunction
 
 function automatic int sext12(longint value);

@@ -28,6 +28,11 @@ class mz_tb_env;
   longint unsigned frame0_cycle;
   longint unsigned irq_checks;
   mz_tb_apb_req access_seen;
+  mz_tb_apb_req snap_wait_req;
+  mz_tb_apb_req snap_wait_seen;
+  int snap_wait_pair;
+  longint unsigned snap_wait_frame;
+  longint unsigned snap_waits_done;
 
   function new(virtual mz_tb_if vif);
     this.vif = vif;
@@ -63,6 +68,7 @@ class mz_tb_env;
     end
     regs.frame = frame;
     regs.slot  = slot;
+    regs.cycle = cycle;
 
     for (int p = 0; p < TB_PAIRS; p++) begin
       check_pair_outputs(p);
@@ -250,14 +256,54 @@ class mz_tb_env;
     end
   endfunction
 
+  // Read of a held FFE or DFE set, from its first access cycle on
+  function bit snapshot_wait(bit first);
+    int p;
+    int set;
+    int unsigned offset;
+    if (vif.apb_pwrite_i !== 1'b0 || vif.apb_paddr_i < PAIR_STRIDE) return 0;
+    p = int'(vif.apb_paddr_i / PAIR_STRIDE) - 1;
+    if (p >= TB_PAIRS) return 0;
+    offset = vif.apb_paddr_i % PAIR_STRIDE;
+    if (mz_tb_regs::window_index(offset, WIN_FFE, FFE_WORDS) >= 0) set = SNAP_FFE;
+    else if (mz_tb_regs::window_index(offset, WIN_DFE, DFE_WORDS) >= 0) set = SNAP_DFE;
+    else return 0;
+    if (first) begin
+      snap_wait_req   = pairs[p].snap_waits(set) ? apb.active : null;
+      snap_wait_pair  = p;
+      snap_wait_frame = frame;
+    end
+    return snap_wait_req != null && snap_wait_req == apb.active;
+  endfunction
+
+  // A waiting read completes in the first cycle of the hold, or at once in a pair reset
+  function void snapshot_wait_done();
+    mz_tb_pair_ref pr = pairs[snap_wait_pair];
+    snap_waits_done++;
+    if (pr.in_reset) return;
+    if (frame != snap_wait_frame + 1 || slot != 0 || !pr.snap_force) begin
+      tb_error($sformatf(
+               "pair %0d: read of a held set issued in frame %0d completed in frame %0d slot %0d, expected slot 0 of the next frame",
+               snap_wait_pair,
+               snap_wait_frame,
+               frame,
+               slot
+               ));
+    end
+  endfunction
+
   // Access phase: no wait states outside the echo window, then the reference check
   function void check_apb();
     bit in_echo;
+    bit held;
     if (vif.apb_psel_i !== 1'b1 || vif.apb_penable_i !== 1'b1) return;
     in_echo = vif.apb_paddr_i >= PAIR_STRIDE && vif.apb_paddr_i < PAIR_STRIDE * (TB_PAIRS + 1) &&
         mz_tb_regs::window_index(vif.apb_paddr_i % PAIR_STRIDE, WIN_EC, EC_WORDS) >= 0;
+    held = snapshot_wait(apb.active != snap_wait_seen);
+    snap_wait_seen = apb.active;
+    if (held && vif.apb_pready_o === 1'b1) snapshot_wait_done();
     if (vif.apb_pready_o !== 1'b1) begin
-      if (!in_echo) begin
+      if (!in_echo && !held) begin
         tb_error($sformatf(
                  "APB access to 0x%04h did not complete in its first access cycle", vif.apb_paddr_i
                  ));
@@ -285,7 +331,9 @@ class mz_tb_env;
     index = mz_tb_regs::window_index(vif.apb_paddr_i % PAIR_STRIDE, WIN_EC, EC_WORDS);
     if (index < 0 || pairs[p].in_reset) return;
     if (vif.apb_pwrite_i && vif.apb_pstrb_i != 4'hF) return;
-    void'(pairs[p].rx.start_access(apb.active, index, cycle, frame, slot));
+    void'(pairs[p].rx.start_access(
+        apb.active, index, cycle, frame, slot, !vif.apb_pwrite_i && pairs[p].snap_waits(SNAP_EC)
+    ));
   endfunction
 
   // Receive pass of the frame that ends, after every window access it serves
@@ -293,7 +341,8 @@ class mz_tb_env;
     mz_tb_pair_ref pr = pairs[p];
     if (pr.in_reset) return;
     pr.rx.model_pass(frame, pr.state_act, pr.state_prev, pr.adc.started ? pr.d1 : 0,
-                     pr.adc.started ? pr.d0 : 0, pr.adc.started);
+                     pr.adc.started ? pr.d0 : 0, pr.adc.started, mz_model_seq_guard(p),
+                     pr.snap_force && pr.snap_sets[SNAP_EC]);
     pr.d1 = 0;
     pr.d0 = 0;
   endfunction
@@ -344,6 +393,7 @@ class mz_tb_env;
   // Frame boundary: symbol frame+1 is shaped from here on
   function void boundary();
     for (int p = 0; p < TB_PAIRS; p++) boundary_pair(p);
+    regs.check_seq_reads(frame);
 
     // The role changes after every symbol formed under the old one
     if (regs.role_stage != regs.role_act) begin
@@ -364,9 +414,16 @@ class mz_tb_env;
   function void boundary_pair(int p);
     mz_tb_pair_ref pr = pairs[p];
     int new_state;
+    int forced = -1;
+    int events;
+    bit manual_next = pr.manual_act;
+    bit committed = 0;
+    bit tx_data_sent = pr.last_kind == KIND_DATA;
+    bit rx_first;
 
     if (pr.in_reset) begin
       pr.dac_valid = 0;
+      pr.boundary_seq();
       if (pr.reset_end_frame != frame) return;
 
       // First frame out of reset: the transmitter starts in IDLE
@@ -374,6 +431,7 @@ class mz_tb_env;
       mz_model_pair_reset(p);
       pr.tx.reset();
       call_model(p, ST_IDLE, pr.tx_act, 0, 0, 1);
+      pr.record_frame(frame + 1);
       return;
     end
 
@@ -388,24 +446,70 @@ class mz_tb_env;
     end
 
     pr.boundary_adaptive();
-    new_state = pr.state_act;
     if (pr.commit_pend) begin
       pr.commit_pend = 0;
+      committed = 1;
       pr.commit_adaptive();
-      if (pr.manual_stage) new_state = pr.state_stage;
+      if (pr.manual_stage) forced = pr.state_stage;
+      manual_next = pr.manual_stage;
       pr.tx_act = pr.tx_stage;
       pr.rx_act = pr.rx_stage;
       pr.rate_known = 1;
       pr.cai_tx_pend = 0;
       pr.cai_rx_pend = 0;
     end
+
+    // Sequencer and monitors with the results of the symbol that ends
+    rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+    mz_model_seq_symbol(p, int'(regs.role_act), int'(pr.manual_act), int'(manual_next), forced,
+                        pr.rx.last_dg0, pr.rx.last_res0, 0, 0, 0, int'(rx_first),
+                        int'(pr.rx_data_mode), 0, 0, 0, 0, int'(tx_data_sent), new_state, events);
+    pr.seq_symbols++;
+    for (int m = 0; m < MONITORS; m++) pr.mon_rec[frame][m] = mz_model_seq_monitor(p, m);
+    pr.energy_rec[frame] = mz_model_seq_status(p) >> SEQ_ENERGY & 1;
+    if (committed) pr.commit_seq();
+    pr.manual_act = manual_next;
+    pr.boundary_seq();
+    pr.boundary_snapshot();
+
+    if (events & SEQ_EVENT_FAIL) pr.irq_status[IRQ_FAIL] = 1;
+    if (events & SEQ_EVENT_SIGNAL_LOST) pr.raise(IRQ_SIGNAL_LOST, CNT_SIGNAL_LOST);
+    if (events & (SEQ_EVENT_EXPORT_ENTRY | SEQ_EVENT_SWITCH_ENTRY)) begin
+      tb_error($sformatf(
+               "testbench: pair %0d reached the export by the sequencer, which needs a far end", p
+               ));
+    end
     if (new_state != pr.state_act) begin
       pr.irq_status[IRQ_STATE_CHANGE] = 1;
       pr.state_since = frame + 1;
+      pr.state_changes++;
+      pr.state_log.push_back(new_state);
+      tb_info($sformatf("pair %0d: state %0d from frame %0d", p, new_state, frame + 1));
     end
     pr.state_prev2 = pr.state_prev;
     pr.state_prev  = pr.state_act;
     pr.state_act   = new_state;
+
+    // Receive data mode: from the first manual DATA frame until the pair leaves the
+    // export, switch-over and data states
+    if (!(new_state inside {ST_DFE_EXPORT, ST_SWITCHOVER, ST_DATA})) begin
+      pr.rx_data_mode = 0;
+    end else if (new_state == ST_DATA && manual_next && !pr.rx_data_mode) begin
+      pr.rx_data_mode  = 1;
+      pr.rx_data_frame = frame + 1;
+      pr.growth_seen   = 1;
+    end
+    if (new_state inside {ST_DFE_EXPORT, ST_SWITCHOVER}) pr.export_seen = 1;
+    if (new_state inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN}) pr.dfe_known = 0;
+    if (pr.rx_data_mode && pr.cai_rx_pend && 32'(frame + 1 - pr.rx_data_frame) == pr.cai_index)
+    begin
+      pr.rx_act = pr.cai_rx_bits;
+      pr.cai_rx_pend = 0;
+      pr.cai_rx_frame = frame + 1;
+      pr.rate_settle_frame = frame + 3;
+    end
+    pr.record_frame(frame + 1);
+    if (pr.seq_status_rec[frame+1][SEQ_FFE_ON]) pr.ffe_known = 0;
   endfunction
 
   // Form symbol frame+1 in the model and queue its DAC samples

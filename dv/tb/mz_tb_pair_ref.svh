@@ -27,6 +27,8 @@ class mz_tb_pair_ref;
   bit cai_tx_pend;
   bit cai_rx_pend;
   int cai_tx_bits;
+  int cai_rx_bits;
+  longint unsigned cai_rx_frame;
   logic [31:0] cai_index;
 
   // Shaper bank and reset
@@ -87,6 +89,44 @@ class mz_tb_pair_ref;
   bit ec_freeze;
   bit boundary_regs_pend;
 
+  // Sequencer, receiver and monitor settings: staged or written copy, and active copy
+  logic [31:0] seq_stage[int unsigned];
+  logic [31:0] seq_act[int unsigned];
+  bit seq_ctrl_pend;
+  bit manual_act;
+
+  // Sequencer values of each frame: status and count from its start, the
+  // monitors after the update at the end of slot 44
+  int unsigned seq_status_rec[longint unsigned];
+  int unsigned seq_count_rec[longint unsigned];
+  int unsigned mon_rec[longint unsigned][MONITORS];
+  bit energy_rec[longint unsigned];
+  longint unsigned seq_first_frame;
+  bit rx_data_rec[longint unsigned];
+  bit rx_data_mode;
+  longint unsigned rx_data_frame;
+  bit growth_seen;
+  bit export_seen;
+  bit timing_clear_rec[longint unsigned];
+  bit timing_zero;
+  longint unsigned seq_symbols;
+  longint unsigned seq_reads_checked;
+  longint unsigned mon_reads_checked;
+  int state_changes;
+  int state_log[$];
+
+  // Snapshot: requested sets, pending commands and the hold
+  logic [2:0] snap_sets;
+  bit snap_req_pend;
+  bit snap_rel_pend;
+  bit snap_force;
+
+  // Equalizer and feedback windows while no loop has changed them
+  int ffe[FFE_WORDS];
+  int dfe[DFE_WORDS];
+  bit ffe_known;
+  bit dfe_known;
+
   // Event-driven fields of the last LAG cycles, index 0 is now
   int unsigned hist_cnt[LAG][COUNTERS];
   bit [IRQ_W-1:0] hist_irq[LAG];
@@ -138,9 +178,16 @@ class mz_tb_pair_ref;
     rx_gain = RX_GAIN_RESET;
     ec_freeze = 0;
     boundary_regs_pend = 0;
+    foreach (SEQ_REG_LIST[i]) begin
+      seq_stage[SEQ_REG_LIST[i].offset] = SEQ_REG_LIST[i].reset;
+      seq_act[SEQ_REG_LIST[i].offset]   = SEQ_REG_LIST[i].reset;
+    end
+    seq_ctrl_pend = 0;
+    manual_act = 0;
     datapath_reset();
     in_reset = 1;
     reset_end_frame = 0;
+    seq_first_frame = 1;
     rx.reset(1);
   endfunction
 
@@ -152,6 +199,64 @@ class mz_tb_pair_ref;
     for (int i = 0; i < NLMS_GEARS; i++) mz_model_ec_set_mu_gear(pair, i, nlms_mu_gear[i]);
     for (int i = 0; i < NLMS_GEAR_LENS; i++) mz_model_ec_set_gear_len(pair, i, nlms_gear_len[i]);
     mz_model_rx_set_dc_shift(pair, rx_dc);
+  endfunction
+
+  // Staged sequencer settings into the active copy and the model
+  function void commit_seq();
+    foreach (SEQ_REG_LIST[i]) begin
+      if (SEQ_REG_LIST[i].take == TAKE_COMMIT) begin
+        seq_act[SEQ_REG_LIST[i].offset] = seq_stage[SEQ_REG_LIST[i].offset];
+      end
+    end
+    push_seq();
+  endfunction
+
+  function void push_seq();
+    foreach (SEQ_REG_LIST[i]) begin
+      int unsigned offset = SEQ_REG_LIST[i].offset;
+      if (offset == REG_SNAP_SEL || offset inside {[REG_RX_FFE_REF : REG_RX_TIMING]}) continue;
+      mz_model_seq_set(pair, int'(offset), seq_act[offset]);
+    end
+  endfunction
+
+  // SEQ_CTRL into the model at the boundary after its write
+  function void boundary_seq();
+    if (!seq_ctrl_pend) return;
+    seq_ctrl_pend = 0;
+    seq_act[REG_SEQ_CTRL] = seq_stage[REG_SEQ_CTRL];
+    mz_model_seq_set(pair, int'(REG_SEQ_CTRL), seq_act[REG_SEQ_CTRL]);
+  endfunction
+
+  // Snapshot hold from the boundary after the request, release at the boundary after it
+  function void boundary_snapshot();
+    if (snap_rel_pend) snap_force = 0;
+    else if (snap_req_pend) snap_force = 1;
+    snap_req_pend = 0;
+    snap_rel_pend = 0;
+  endfunction
+
+  function bit snap_waits(int set);
+    return snap_req_pend && snap_sets[set];
+  endfunction
+
+  // Start a frame's records: status, count and data mode in force in it
+  function void record_frame(longint unsigned frame);
+    seq_status_rec[frame] = mz_model_seq_status(pair);
+    seq_count_rec[frame] = mz_model_seq_count(pair);
+    rx_data_rec[frame] = rx_data_mode;
+    if (state_act inside {ST_IDLE, ST_SILENCE, ST_FAIL}) timing_zero = 1;
+    else if (state_act != ST_ECHO_TRAIN) timing_zero = 0;
+    timing_clear_rec[frame] = timing_zero;
+    if (seq_status_rec.exists(frame - 64)) begin
+      seq_status_rec.delete(frame - 64);
+      seq_count_rec.delete(frame - 64);
+      rx_data_rec.delete(frame - 64);
+      timing_clear_rec.delete(frame - 64);
+    end
+    if (mon_rec.exists(frame - 64)) begin
+      mon_rec.delete(frame - 64);
+      energy_rec.delete(frame - 64);
+    end
   endfunction
 
   // RX_GAIN and EC_CTRL into the model at the boundary after their write
@@ -196,6 +301,24 @@ class mz_tb_pair_ref;
     dac_check_pending = 0;
     adc_strobe_last_slot = 0;
     tx.reset();
+    seq_status_rec.delete();
+    seq_count_rec.delete();
+    mon_rec.delete();
+    energy_rec.delete();
+    rx_data_rec.delete();
+    timing_clear_rec.delete();
+    rx_data_mode = 0;
+    timing_zero = 1;
+    growth_seen = 0;
+    export_seen = 0;
+    snap_sets = '0;
+    snap_req_pend = 0;
+    snap_rel_pend = 0;
+    snap_force = 0;
+    foreach (ffe[j]) ffe[j] = 0;
+    foreach (dfe[k]) dfe[k] = 0;
+    ffe_known = 1;
+    dfe_known = 1;
   endfunction
 
   // Pair reset from the cycle after the write
@@ -205,6 +328,7 @@ class mz_tb_pair_ref;
     datapath_reset();
     in_reset = 1;
     reset_end_frame = frame + 1;
+    seq_first_frame = frame + 2;
     rate_known = 0;
     mz_model_pair_reset(pair);
     rx.reset(frame + 2);

@@ -26,6 +26,19 @@ class mz_tb_regs;
   // Time of the cycle being checked
   longint unsigned frame;
   int slot;
+  longint unsigned cycle;
+
+  // Sequencer and monitor reads, checked once the frame's records are complete
+  typedef struct {
+    int pair;
+    int unsigned offset;
+    longint unsigned frame;
+    int slot;
+    bit in_reset;
+    logic [31:0] data;
+  } seq_read_t;
+  seq_read_t seq_reads[$];
+  longint unsigned seq_reads_unchecked;
 
   // Effect of the access that completed in this cycle
   bit effect_valid;
@@ -51,6 +64,7 @@ class mz_tb_regs;
     role_change_frame = 0;
     ref_status_on = 0;
     effect_valid = 0;
+    seq_reads.delete();
   endfunction
 
   // Word index inside a coefficient window, or -1
@@ -73,6 +87,7 @@ class mz_tb_regs;
     mask  = '1;
     known = 1;
     if (is_adaptive_rw(offset)) return adaptive_read(p, offset);
+    if (is_seq_rw(offset)) return pr.seq_stage[offset];
     case (offset)
       REG_MODE: value = {24'h0, 4'(pr.state_stage), 3'h0, pr.manual_stage};
       REG_RATE: value = {21'h0, 3'(pr.rx_stage), 5'h0, 3'(pr.tx_stage)};
@@ -81,9 +96,10 @@ class mz_tb_regs;
         value[CMD_COMMIT_AT_INDEX] = pr.cai_tx_pend | pr.cai_rx_pend;
         value[CMD_SHP_SWAP] = pr.swap_pend;
         value[CMD_PRE_LOAD] = pr.preload_pend;
+        value[CMD_SNAP_REQ] = pr.snap_req_pend;
+        value[CMD_SNAP_RELEASE] = pr.snap_rel_pend;
         mask[CMD_RESET] = 0;
-        mask[CMD_SNAP_REQ] = 0;
-        mask[CMD_SNAP_RELEASE] = 0;
+        if (frame >= pr.cai_rx_frame - 1 && frame <= pr.cai_rx_frame) mask[CMD_COMMIT_AT_INDEX] = 0;
         if (pr.in_reset) mask[3:0] = '0;
       end
       REG_COMMIT_INDEX: value = pr.commit_index;
@@ -97,6 +113,7 @@ class mz_tb_regs;
         end
         value[STATUS_SHP_BANK] = pr.in_reset ? 1'b0 : 1'(pr.bank);
         value[STATUS_IN_RESET] = pr.in_reset;
+        value[STATUS_SNAP_IN_FORCE] = pr.snap_force;
         value[STATUS_DAC_STARTED] = pr.hist_dac_started[lag];
         value[STATUS_ADC_STARTED] = pr.hist_adc_started[lag];
         if (pr.adc.start_ambiguous) mask[STATUS_ADC_STARTED] = 0;
@@ -108,7 +125,29 @@ class mz_tb_regs;
       end
       REG_IRQ_STATUS: value = 32'(pr.hist_irq[lag]);
       REG_IRQ_ENABLE: value = 32'(pr.irq_enable);
-      REG_TX_DATA_INDEX, REG_RX_DATA_INDEX: known = 0;
+      REG_TX_DATA_INDEX: known = 0;
+      REG_RX_DATA_INDEX: begin
+        if (pr.in_reset || !pr.rx_data_rec.exists(
+                frame
+            ) || !pr.rx_data_rec.exists(
+                frame - 1
+            ) || pr.rx_data_rec[frame] != pr.rx_data_rec[frame-1]) begin
+          known = 0;
+        end else if (pr.rx_data_rec[frame]) begin
+          value = 32'(frame - pr.rx_data_frame) + 32'(slot > RX_INDEX_SLOT);
+        end
+      end
+      REG_CNT_SIGNAL_LOST: value = pr.hist_cnt[lag][CNT_SIGNAL_LOST];
+      REG_CNT_EXPORT_GOOD, REG_CNT_EXPORT_BAD: known = !pr.export_seen;
+      REG_EXPORT_STATUS: begin
+        known = !pr.export_seen;
+        mask[10:8] = '0;
+      end
+      REG_RX_PHASE, REG_RX_TIMING_INT: begin
+        known = pr.in_reset ||
+            (pr.timing_clear_rec.exists(frame) && pr.timing_clear_rec.exists(frame - 1) &&
+             pr.timing_clear_rec[frame] && pr.timing_clear_rec[frame-1]);
+      end
       REG_CNT_TX_UNDERRUN: value = pr.hist_cnt[lag][CNT_TX_UNDERRUN];
       REG_CNT_RX_OVERRUN: value = pr.hist_cnt[lag][CNT_RX_OVERRUN];
       REG_CNT_DAC_UNDER: value = pr.hist_cnt[lag][CNT_DAC_UNDER];
@@ -132,6 +171,20 @@ class mz_tb_regs;
         if (k >= 0) return 32'(pr.shp[0][k]);
         k = window_index(offset, WIN_SHP1, SHP_WORDS);
         if (k >= 0) return 32'(pr.shp[1][k]);
+        k = window_index(offset, WIN_FFE, FFE_WORDS);
+        if (k >= 0) begin
+          known = pr.ffe_known;
+          if (k == int'(pr.seq_act[REG_RX_FFE_CTRL][4:0])) begin
+            known = 1;
+            return 32'(sext24(pr.seq_act[REG_RX_FFE_REF]));
+          end
+          return 32'(pr.ffe[k]);
+        end
+        k = window_index(offset, WIN_DFE, DFE_WORDS);
+        if (k >= 0) begin
+          known = pr.dfe_known;
+          return 32'(pr.dfe[k]);
+        end
         known = 0;
       end
     endcase
@@ -192,9 +245,11 @@ class mz_tb_regs;
             offset
         ) || is_adaptive_ro(
             offset
-        ) || is_unmodelled(
+        ) || is_seq_rw(
             offset
-        )) begin
+        ) || is_seq_ro(
+            offset
+        ) || offset == REG_CNT_SIGNAL_LOST) begin
       area = AREA_PAIR;
     end
     return 1;
@@ -214,9 +269,53 @@ class mz_tb_regs;
                           REG_NLMS_P, REG_NLMS_G};
   endfunction
 
-  static function bit is_unmodelled(int unsigned offset);
-    foreach (ADAPT_UNMODELLED[i]) if (offset == ADAPT_UNMODELLED[i]) return 1;
+  // Sequencer, receiver and monitor registers
+  static function bit is_seq_rw(int unsigned offset);
+    foreach (SEQ_REG_LIST[i]) if (offset == SEQ_REG_LIST[i].offset) return 1;
     return 0;
+  endfunction
+
+  static function bit is_seq_ro(int unsigned offset);
+    foreach (SEQ_RO_LIST[i]) if (offset == SEQ_RO_LIST[i]) return 1;
+    return 0;
+  endfunction
+
+  // Bits of each setting that a read returns
+  static function logic [31:0] seq_field_mask(int unsigned offset);
+    case (offset)
+      REG_SEQ_CTRL: return 32'h0000_0001;
+      REG_SNAP_SEL: return 32'h0000_0007;
+      REG_RX_FFE_CTRL: return 32'hFFFF_1F1F;
+      REG_RX_FFE_REF: return 32'h00FF_FFFF;
+      REG_RX_DFE_CTRL: return 32'h0000_001F;
+      REG_RX_TIMING: return 32'h0001_1F1F;
+      REG_MON_CTRL: return 32'h0000_1F1F;
+      REG_SEQ_GUARD, REG_SEQ_LOS_COUNT: return 32'h0000_FFFF;
+      REG_SEQ_ED_LEVEL, REG_SEQ_MSE_MAX: return 32'hFFFF_FFFF;
+      REG_SEQ_LOS_METRIC: return 32'h00FF_FFFF;
+      default: return 32'h000F_FFFF;
+    endcase
+  endfunction
+
+  // Range rule of a write to a setting
+  static function bit seq_write_error(int unsigned offset, logic [31:0] data);
+    case (offset)
+      REG_RX_FFE_CTRL: return !(data[12:8] inside {[2 : 24]});
+      REG_RX_DFE_CTRL: return !(data[4:0] inside {[6 : 20]});
+      REG_RX_TIMING: return data[4:0] > 16 || data[12:8] > 16;
+      REG_MON_CTRL: return !(data[4:0] inside {[4 : 16]}) || !(data[12:8] inside {[2 : 12]});
+      REG_SEQ_QUIET, REG_SEQ_SEG2, REG_SEQ_SEG3, REG_SEQ_SEG4, REG_SEQ_SEG5,
+          REG_SEQ_EXPORT_TIMEOUT, REG_SEQ_SILENCE_TIMEOUT:
+      return data[19:0] == '0;
+      REG_SEQ_LOS_COUNT: return data[15:0] == '0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function void seq_write(int p, int unsigned offset, logic [31:0] data);
+    mz_tb_pair_ref pr = pairs[p];
+    pr.seq_stage[offset] = data & seq_field_mask(offset);
+    if (offset == REG_SEQ_CTRL) pr.seq_ctrl_pend = 1;
   endfunction
 
   // Staged or written value of a modelled adaptive register
@@ -299,12 +398,6 @@ class mz_tb_regs;
     return 0;
   endfunction
 
-  // Windows of units not built yet are not checked
-  static function bit is_unbuilt_window(int unsigned offset);
-    return window_index(offset, WIN_DFE, DFE_WORDS) >= 0 ||
-        window_index(offset, WIN_FFE, FFE_WORDS) >= 0;
-  endfunction
-
   // Expected PSLVERR; known is clear where the outcome is open
   function bit expect_error(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                             output bit known);
@@ -319,11 +412,8 @@ class mz_tb_regs;
     if (area == AREA_GLOBAL) begin
       return write && offset != REG_CHIP_CTRL;
     end
-    if (is_unbuilt_window(offset) || is_unmodelled(offset)) begin
-      known = 0;
-      return 0;
-    end
-    if (is_adaptive_ro(offset)) return write;
+    if (is_adaptive_ro(offset) || is_seq_ro(offset) || offset == REG_CNT_SIGNAL_LOST) return write;
+    if (is_seq_rw(offset)) return write && seq_write_error(offset, wdata);
     if (is_adaptive_rw(offset)) return write && adaptive_write_error(p, offset, wdata);
     if (is_window(offset)) begin
       mz_tb_pair_ref pr = pairs[p];
@@ -333,6 +423,9 @@ class mz_tb_regs;
       if (window_index(offset, WIN_SHP0, SHP_WORDS) >= 0) return pr.bank == 0;
       if (window_index(offset, WIN_SHP1, SHP_WORDS) >= 0) return pr.bank == 1;
       if (window_index(offset, WIN_EXPORT, PRE_WORDS) >= 0) return pr.export_busy(known);
+      if (window_index(offset, WIN_FFE, FFE_WORDS) >= 0) begin
+        return window_index(offset, WIN_FFE, FFE_WORDS) == int'(pr.seq_act[REG_RX_FFE_CTRL][4:0]);
+      end
       return 0;
     end
     if (!write) return 0;
@@ -352,11 +445,7 @@ class mz_tb_regs;
 
     if (!known) begin
       unchecked++;
-      if (write && !is_unbuilt_window(
-              addr % PAIR_STRIDE
-          ) && !is_unmodelled(
-              addr % PAIR_STRIDE
-          )) begin
+      if (write) begin
         tb_error($sformatf("testbench: write to 0x%04h in a frame where its outcome is open", addr
                  ));
       end
@@ -389,6 +478,10 @@ class mz_tb_regs;
 
     if (!exp_err && addr >= PAIR_STRIDE && is_adaptive_ro(addr % PAIR_STRIDE)) begin
       pairs[int'(addr/PAIR_STRIDE)-1].rx.read_reg(addr % PAIR_STRIDE, frame, slot, rdata);
+      return;
+    end
+    if (!exp_err && addr >= PAIR_STRIDE && is_seq_deferred(addr % PAIR_STRIDE)) begin
+      seq_read_later(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE, rdata);
       return;
     end
     reads_checked++;
@@ -479,6 +572,14 @@ class mz_tb_regs;
           adaptive_write(p, offset, data);
           return;
         end
+        if (is_seq_rw(offset)) begin
+          seq_write(p, offset, data);
+          return;
+        end
+        k = window_index(offset, WIN_FFE, FFE_WORDS);
+        if (k >= 0) pairs[p].ffe[k] = sext24(data);
+        k = window_index(offset, WIN_DFE, DFE_WORDS);
+        if (k >= 0) pairs[p].dfe[k] = sext24(data);
         k = window_index(offset, WIN_PRE_STAGE, PRE_WORDS);
         if (k >= 0) begin
           pairs[p].pre_stage[k] = sext16(data);
@@ -517,6 +618,7 @@ class mz_tb_regs;
       pr.cai_tx_pend = 1;
       pr.cai_rx_pend = 1;
       pr.cai_tx_bits = pr.tx_stage;
+      pr.cai_rx_bits = pr.rx_stage;
       pr.cai_index   = pr.commit_index;
     end
     if (data[CMD_SHP_SWAP]) pr.swap_pend = 1;
@@ -525,5 +627,121 @@ class mz_tb_regs;
       foreach (pr.cnt[i]) pr.cnt[i] = 0;
       pr.rx.totals_known = 0;
     end
+
+    // Snapshot commands: the release wins over a request in the same write
+    if (data[CMD_SNAP_RELEASE]) begin
+      pr.snap_req_pend = 0;
+      pr.snap_rel_pend = pr.snap_force;
+    end else if (data[CMD_SNAP_REQ] && !pr.snap_force) begin
+      pr.snap_req_pend = 1;
+      pr.snap_sets = pr.seq_stage[REG_SNAP_SEL][2:0];
+    end
+  endfunction
+
+  // Registers whose value is known only after the frame's monitor update
+  static function bit is_seq_deferred(int unsigned offset);
+    return offset inside {REG_SEQ_STATUS, REG_SEQ_COUNT, REG_MON_PWR_D, REG_MON_PWR_R,
+                          REG_MON_PWR_E, REG_MON_PWR_ED, REG_MON_PM_GROWTH};
+  endfunction
+
+  function void seq_read_later(int p, int unsigned offset, logic [31:0] data);
+    seq_read_t rd;
+    rd.pair = p;
+    rd.offset = offset;
+    rd.frame = frame;
+    rd.slot = slot;
+    rd.in_reset = pairs[p].in_reset;
+    rd.data = data;
+    // The frame of a reset request mixes values from before and in the reset
+    if (!rd.in_reset && frame + 1 == pairs[p].reset_end_frame) begin
+      seq_reads_unchecked++;
+      return;
+    end
+    seq_reads.push_back(rd);
+  endfunction
+
+  // Monitor value of a read in a slot of a frame
+  function bit monitor_at(mz_tb_pair_ref pr, int which, longint unsigned f, int s,
+                          output logic [31:0] value);
+    longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
+    value = '0;
+    if (from < pr.seq_first_frame || f == 0) return 1;
+    if (!pr.mon_rec.exists(from)) return 0;
+    value = pr.mon_rec[from][which];
+    return 1;
+  endfunction
+
+  function bit energy_at(mz_tb_pair_ref pr, longint unsigned f, int s);
+    longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
+    if (from < pr.seq_first_frame || f == 0 || !pr.energy_rec.exists(from)) return 0;
+    return pr.energy_rec[from];
+  endfunction
+
+  // Check the queued reads whose frames have ended
+  function void check_seq_reads(longint unsigned now);
+    seq_read_t keep[$];
+    foreach (seq_reads[i]) begin
+      seq_read_t rd = seq_reads[i];
+      mz_tb_pair_ref pr = pairs[rd.pair];
+      logic [31:0] value = '0;
+      logic [31:0] mask = '1;
+      logic [31:0] other;
+      bit known = 1;
+      bit other_ok = 0;
+
+      if (rd.frame > now) begin
+        keep.push_back(rd);
+        continue;
+      end
+      if (!rd.in_reset) begin
+        case (rd.offset)
+          REG_SEQ_COUNT: begin
+            known = pr.seq_count_rec.exists(rd.frame);
+            if (known) value = pr.seq_count_rec[rd.frame];
+          end
+          REG_SEQ_STATUS: begin
+            known = pr.seq_status_rec.exists(rd.frame) && pr.rx_data_rec.exists(rd.frame);
+            if (known) begin
+              value = pr.seq_status_rec[rd.frame];
+              value[SEQ_ENERGY] = energy_at(pr, rd.frame, rd.slot);
+              value[SEQ_RX_DATA] = pr.rx_data_rec[rd.frame];
+              // FFE_ON and RX_DATA may change in the frame after the state does
+              other = value;
+              if (pr.seq_status_rec.exists(rd.frame - 1)) begin
+                other[SEQ_FFE_ON] = pr.seq_status_rec[rd.frame-1][SEQ_FFE_ON];
+              end
+              if (pr.rx_data_rec.exists(rd.frame - 1)) begin
+                other[SEQ_RX_DATA] = pr.rx_data_rec[rd.frame-1];
+              end
+              other_ok = 1;
+            end
+          end
+          REG_MON_PWR_D: known = monitor_at(pr, MON_PWR_D, rd.frame, rd.slot, value);
+          REG_MON_PWR_R: known = monitor_at(pr, MON_PWR_R, rd.frame, rd.slot, value);
+          REG_MON_PWR_ED: known = monitor_at(pr, MON_PWR_ED, rd.frame, rd.slot, value);
+          // The slicer error and the decoder's growth come from units the model does not run here
+          REG_MON_PWR_E: known = 0;
+          REG_MON_PM_GROWTH: known = !pr.growth_seen;
+          default: known = 0;
+        endcase
+      end
+      if (!known) begin
+        seq_reads_unchecked++;
+        continue;
+      end
+      pr.seq_reads_checked++;
+      if (rd.data !== value && !(other_ok && rd.data === other)) begin
+        tb_error($sformatf(
+                 "pair %0d: read of 0x%03h in frame %0d slot %0d returned 0x%08h, model 0x%08h",
+                 rd.pair,
+                 rd.offset,
+                 rd.frame,
+                 rd.slot,
+                 rd.data,
+                 value
+                 ));
+      end
+    end
+    seq_reads = keep;
   endfunction
 endclass

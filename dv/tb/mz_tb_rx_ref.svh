@@ -121,6 +121,10 @@ class mz_tb_rx_ref;
   longint obs_dg_window[$];
   longint obs_res_window[$];
 
+  // dg_0 and residual_0 of the last pass, for the monitors
+  int last_dg0;
+  int last_res0;
+
   // Register reads and echo window accesses in flight
   mz_tb_reg_read_t reg_reads[$];
   longint unsigned reg_reads_checked;
@@ -351,7 +355,7 @@ class mz_tb_rx_ref;
 
   // Pass n of the model at the end of frame n, after every access it serves
   function void model_pass(longint unsigned frame, int state, int state_prev, int d1, int d0,
-                           bit adc_started);
+                           bit adc_started, bit guard, bit snap_ec);
     int echo0, echo1, res0, res1, dg0, dg1, delta0, delta1, g, p;
     int products, updates, acc_sat, coef_sat;
     mz_tb_pass_rec_t r;
@@ -375,8 +379,11 @@ class mz_tb_rx_ref;
     end
     prune_accesses();
 
-    mz_model_rx_symbol(pair, state, d1, d0, int'(adc_started), 0, 0, 0, echo0, echo1, res0, res1,
-                       dg0, dg1, delta0, delta1, g, p, products, updates, acc_sat, coef_sat);
+    mz_model_rx_symbol(pair, state, d1, d0, int'(adc_started), 0, int'(guard), int'(snap_ec), echo0,
+                       echo1, res0, res1, dg0, dg1, delta0, delta1, g, p, products, updates,
+                       acc_sat, coef_sat);
+    last_dg0  = dg0;
+    last_res0 = res0;
     passes++;
     r.p = p;
     r.g = g;
@@ -501,7 +508,7 @@ class mz_tb_rx_ref;
 
   // Echo window access starting its access phase in a cycle of a frame
   function mz_tb_ec_access start_access(mz_tb_apb_req req, int index, longint unsigned cycle,
-                                        longint unsigned frame, int slot);
+                                        longint unsigned frame, int slot, bit deferred = 0);
     mz_tb_ec_access a = new();
     int row;
     longint unsigned read_cycle;
@@ -512,8 +519,8 @@ class mz_tb_rx_ref;
     a.value = int'(req.wdata);
     a.first_slot = slot;
     row = EC_ROWS_PER_PHASE * a.phase + a.tap / TB_LANES;
-    a.pass = slot <= row ? frame : frame + 1;
-    read_cycle = cycle + longint'(row - slot) + (slot <= row ? 0 : TB_SLOTS);
+    a.pass = slot <= row && !deferred ? frame : frame + 1;
+    read_cycle = cycle + longint'(row - slot) + (a.pass == frame ? 0 : TB_SLOTS);
     a.done_cycle = read_cycle + ACCESS_DONE_SLOTS;
     accesses.push_back(a);
     return a;

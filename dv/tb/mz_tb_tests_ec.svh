@@ -87,6 +87,10 @@ virtual class mz_tb_ec_test extends mz_tb_test;
     for (int i = 0; i < NLMS_GEAR_LENS; i++) begin
       write_ok(pair_addr(p, REG_NLMS_GEAR_LEN0 + 4 * i), 32'(LOOP_GEAR_LEN[i]));
     end
+
+    // Segment guards also hold the loops in manual states, and these tests plan
+    // their updates from the 384-symbol hold alone
+    write_ok(pair_addr(p, REG_SEQ_GUARD), 0);
   endtask
 
   // Manual state change of several pairs at one boundary
