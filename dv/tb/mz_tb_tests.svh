@@ -17,6 +17,14 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_ec_counters ec_counters;
   mz_tb_ec_window ec_window;
   mz_tb_pll_ref_failover pll_ref_failover;
+  mz_tb_seq_silence seq_silence;
+  mz_tb_seq_slave_onset seq_slave_onset;
+  mz_tb_seq_erle seq_erle;
+  mz_tb_snap_reads snap_reads;
+  mz_tb_coef_resets coef_resets;
+  mz_tb_fifo_rate_offset fifo_rate_offset;
+  mz_tb_los_ref_move los_ref_move;
+  mz_tb_seq_regs seq_regs;
 
   case (name)
     "tx_pam_all": begin
@@ -90,6 +98,38 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "pll_ref_failover": begin
       pll_ref_failover = new(env);
       return pll_ref_failover;
+    end
+    "seq_silence": begin
+      seq_silence = new(env);
+      return seq_silence;
+    end
+    "seq_slave_onset": begin
+      seq_slave_onset = new(env);
+      return seq_slave_onset;
+    end
+    "seq_erle": begin
+      seq_erle = new(env);
+      return seq_erle;
+    end
+    "snap_reads": begin
+      snap_reads = new(env);
+      return snap_reads;
+    end
+    "coef_resets": begin
+      coef_resets = new(env);
+      return coef_resets;
+    end
+    "fifo_rate_offset": begin
+      fifo_rate_offset = new(env);
+      return fifo_rate_offset;
+    end
+    "los_ref_move": begin
+      los_ref_move = new(env);
+      return los_ref_move;
+    end
+    "seq_regs": begin
+      seq_regs = new(env);
+      return seq_regs;
     end
     default: return null;
   endcase

@@ -1,0 +1,640 @@
+// Sequencer, monitor, snapshot and reset tests
+
+localparam int FAR_LEVEL = 4000;
+localparam int SHORT_QUIET = 48;
+localparam int SHORT_GUARD = 32;
+
+virtual class mz_tb_seq_test extends mz_tb_ec_test;
+  function new(string name, mz_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Quiet channels on the listed pairs before the reset, so the DC estimate starts at zero
+  task quiet_start(int list[$]);
+    foreach (list[i]) env.strobes.channel[list[i]].quiet();
+    start();
+    foreach (list[i]) place_adc(list[i], urand_range(1, 21));
+  endtask
+
+  // Staged sequencer settings, committed together
+  task seq_settings(int p, int quiet, int seg2, int seg3, int seg4, int seg5, int guard,
+                    int silence_timeout);
+    write_ok(pair_addr(p, REG_SEQ_QUIET), 32'(quiet));
+    write_ok(pair_addr(p, REG_SEQ_SEG2), 32'(seg2));
+    write_ok(pair_addr(p, REG_SEQ_SEG3), 32'(seg3));
+    write_ok(pair_addr(p, REG_SEQ_SEG4), 32'(seg4));
+    write_ok(pair_addr(p, REG_SEQ_SEG5), 32'(seg5));
+    write_ok(pair_addr(p, REG_SEQ_GUARD), 32'(guard));
+    write_ok(pair_addr(p, REG_SEQ_SILENCE_TIMEOUT), 32'(silence_timeout));
+  endtask
+
+  task enable(int p, bit on = 1);
+    write_ok(pair_addr(p, REG_SEQ_CTRL), 32'(on));
+  endtask
+
+  // Sequencer state and monitors read in a random slot of every frame
+  task poll_seq(int p);
+    logic [31:0] data;
+    int unsigned offsets[] = '{
+        REG_STATUS,
+        REG_SEQ_STATUS,
+        REG_SEQ_COUNT,
+        REG_MON_PWR_D,
+        REG_MON_PWR_R,
+        REG_MON_PWR_ED
+    };
+    offsets.shuffle();
+    foreach (offsets[i]) read_ok(pair_addr(p, offsets[i]), data);
+  endtask
+
+  task run_seq(longint unsigned count, int list[$]);
+    longint unsigned last = env.frame + count;
+    while (env.frame < last) begin
+      frames(1);
+      cycles(urand_range(0, 30));
+      foreach (list[i]) poll_seq(list[i]);
+    end
+  endtask
+
+  // Run until a pair reaches a state, at most limit frames
+  task run_until(int p, int state, longint unsigned limit, int list[$]);
+    longint unsigned last = env.frame + limit;
+    while (env.pairs[p].state_act != state && env.frame < last) run_seq(1, list);
+    check(env.pairs[p].state_act == state, $sformatf(
+          "pair %0d: model did not reach state %0d within %0d frames", p, state, limit));
+  endtask
+
+  // The design's state, segment and cause against the reference, read now
+  task expect_state(int p, int state, int segment, int cause);
+    logic [31:0] data;
+    read_ok(pair_addr(p, REG_STATUS), data);
+    check(data[3:0] == 4'(state), $sformatf(
+          "pair %0d: STATUS.STATE %0d, expected %0d", p, data[3:0], state));
+    read_ok(pair_addr(p, REG_SEQ_STATUS), data);
+    check(data[3:0] == 4'(segment) && data[10:8] == 3'(cause), $sformatf(
+          "pair %0d: SEQ_STATUS 0x%03h, expected segment %0d cause %0d", p, data, segment, cause));
+  endtask
+
+  // The model's state sequence must contain these states in this order
+  function void expect_log(int p, int states[$]);
+    int at = 0;
+    foreach (env.pairs[p].state_log[i]) begin
+      if (at < states.size() && env.pairs[p].state_log[i] == states[at]) at++;
+    end
+    check(at == states.size(), $sformatf(
+          "pair %0d: states %p, expected the order %p", p, env.pairs[p].state_log, states));
+  endfunction
+endclass
+
+// ENABLE, quiet count, master to ECHO_TRAIN, silence timeout, FAIL until a pair reset
+class mz_tb_seq_silence extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("seq_silence", env);
+    budget = 1500 * TB_SLOTS + 300000;
+  endfunction
+
+  task body();
+    int watched[$] = '{0, 2};
+    logic [31:0] data;
+
+    // Quiet pairs 0, 1 and 3, while pair 2 keeps the loud default ramp
+    quiet_start('{0, 1, 3});
+    for (int p = 0; p < 3; p++) seq_settings(p, SHORT_QUIET, 400, 400, 400, 400, SHORT_GUARD, 200);
+    for (int p = 0; p < 3; p++) commit(p);
+    write_ok(pair_addr(2, REG_IRQ_ENABLE), 1 << IRQ_FAIL);
+    frames(2);
+
+    tb_info("ENABLE on pairs 0 to 2, pair 3 stays in IDLE");
+    for (int p = 0; p < 3; p++) enable(p);
+    expect_state(0, ST_IDLE, 0, 0);
+    run_until(0, ST_SILENCE, 4, watched);
+    expect_state(0, ST_SILENCE, 1, 0);
+    run_until(0, ST_ECHO_TRAIN, SHORT_QUIET + 8, watched);
+    run_until(1, ST_ECHO_TRAIN, 4, watched);
+    expect_state(0, ST_ECHO_TRAIN, 2, 0);
+    read_expect(pair_addr(0, REG_SEQ_STATUS), 1 << SEQ_GUARD_BIT, 1 << SEQ_GUARD_BIT);
+
+    tb_info("silence timeout on the loud pair");
+    run_until(2, ST_FAIL, 220, watched);
+    cycles(8);
+    expect_state(2, ST_FAIL, 0, 1);
+    read_expect(pair_addr(2, REG_IRQ_STATUS), 1 << IRQ_FAIL, 1 << IRQ_FAIL);
+    check(vif.irq_o === 1'b1, "irq_o low with IRQ_STATUS.FAIL enabled");
+    run_seq(100, watched);
+    expect_state(2, ST_FAIL, 0, 1);
+    write_ok(pair_addr(2, REG_IRQ_STATUS), 1 << IRQ_FAIL);
+
+    tb_info("pair reset ends FAIL, and the pair starts again from IDLE");
+    pair_cmd(2, 1 << CMD_RESET);
+    read_expect(pair_addr(2, REG_SEQ_STATUS), 0);
+    frames(3);
+    check(env.pairs[2].state_act == ST_SILENCE, "pair 2 did not return to SILENCE");
+    expect_state(2, ST_SILENCE, 1, 0);
+    run_until(2, ST_FAIL, 220, watched);
+    enable(2, 0);
+    pair_cmd(2, 1 << CMD_RESET);
+    frames(4);
+    expect_state(2, ST_IDLE, 0, 0);
+
+    run_seq(50, '{0, 3});
+    expect_state(3, ST_IDLE, 0, 0);
+    read_ok(pair_addr(3, REG_SEQ_COUNT), data);
+    expect_log(0, '{ST_SILENCE, ST_ECHO_TRAIN});
+    expect_log(2, '{ST_SILENCE, ST_FAIL, ST_SILENCE, ST_FAIL});
+    check(env.pairs[3].state_changes == 0, "pair 3 left IDLE without ENABLE");
+    check(env.pairs[0].seq_reads_checked > 600, $sformatf(
+          "only %0d sequencer reads of pair 0 checked", env.pairs[0].seq_reads_checked));
+  endtask
+endclass
+
+// Slave waits for onset past the silence timeout and starts on the far end's energy
+class mz_tb_seq_slave_onset extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("seq_slave_onset", env);
+    budget = 1500 * TB_SLOTS + 300000;
+  endfunction
+
+  task body();
+    int watched[$] = '{0, 1};
+
+    quiet_start('{0, 1});
+    write_ok(REG_CHIP_CTRL, CHIP_CTRL_RESET | 1);
+    for (int p = 0; p < 2; p++) begin
+      seq_settings(p, SHORT_QUIET, 120, 150, 400, 400, SHORT_GUARD, 100);
+      write_ok(pair_addr(p, REG_SEQ_ERLE_MIN), 0);
+      write_ok(pair_addr(p, REG_RX_FFE_CTRL), 32'h0040_0A0A);
+      commit(p);
+    end
+    frames(2);
+    for (int p = 0; p < 2; p++) enable(p);
+
+    tb_info("slave waits for onset past SEQ_SILENCE_TIMEOUT");
+    run_seq(SHORT_QUIET + 200, watched);
+    expect_state(0, ST_SILENCE, 1, 0);
+    read_expect(pair_addr(0, REG_SEQ_STATUS), 1 << SEQ_ONSET_WAIT, 1 << SEQ_ONSET_WAIT);
+
+    tb_info("far-end signal on pair 0");
+    env.strobes.channel[0].set_far(FAR_LEVEL);
+    run_until(0, ST_FAR_TRAIN, 40, watched);
+    expect_state(0, ST_FAR_TRAIN, 2, 0);
+    read_expect(pair_addr(0, REG_SEQ_STATUS), 1 << SEQ_ENERGY | 1 << SEQ_GUARD_BIT,
+                1 << SEQ_ENERGY | 1 << SEQ_GUARD_BIT | 1 << SEQ_ONSET_WAIT);
+    run_until(0, ST_ECHO_TRAIN, 130, watched);
+    expect_state(0, ST_ECHO_TRAIN, 3, 0);
+    run_until(0, ST_FAR_TRAIN, 160, watched);
+    expect_state(0, ST_FAR_TRAIN, 4, 0);
+    run_seq(60, watched);
+    expect_state(1, ST_SILENCE, 1, 0);
+    expect_log(0, '{ST_SILENCE, ST_FAR_TRAIN, ST_ECHO_TRAIN, ST_FAR_TRAIN});
+    check(env.pairs[1].state_log.size() == 1, "pair 1 left SILENCE without a far end");
+  endtask
+endclass
+
+// ERLE check at the end of the final echo training, pass and fail by SEQ_ERLE_MIN
+class mz_tb_seq_erle extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("seq_erle", env);
+    budget = 6000 * TB_SLOTS + 400000;
+  endfunction
+
+  task body();
+    int watched[$] = '{0, 1};
+
+    // Pair 0 must reach 20 dB, pair 1 60 dB, which the loop cannot give
+    ec_start("short");
+    for (int p = 0; p < 2; p++) begin
+      configure(p, RX_GAIN_RESET);
+      seq_settings(p, 64, 1500, 100, 2500, 5000, SHORT_GUARD, 4000);
+      write_ok(pair_addr(p, REG_SEQ_ERLE_MIN), p == 0 ? 100 : 1000000);
+      commit(p);
+    end
+    frames(2);
+    write_ok(pair_addr(1, REG_IRQ_ENABLE), 1 << IRQ_FAIL);
+    for (int p = 0; p < 2; p++) enable(p);
+
+    tb_info("quiet, preliminary echo training, far training, final echo training");
+    run_until(0, ST_ECHO_TRAIN, 80, watched);
+    run_until(0, ST_FAR_TRAIN, 1510, watched);
+    run_until(0, ST_ECHO_TRAIN, 110, watched);
+    expect_state(0, ST_ECHO_TRAIN, 4, 0);
+    run_until(0, ST_DUPLEX_TRAIN, 2510, watched);
+    cycles(8);
+    expect_state(0, ST_DUPLEX_TRAIN, 5, 0);
+    expect_state(1, ST_FAIL, 0, 2);
+    read_expect(pair_addr(1, REG_IRQ_STATUS), 1 << IRQ_FAIL, 1 << IRQ_FAIL);
+    run_seq(40, watched);
+    tb_info($sformatf(
+            "pair 0: MON_PWR_D %0d, MON_PWR_R %0d at the check",
+            env.pairs[0].mon_rec[env.pairs[0].state_since-1][MON_PWR_D],
+            env.pairs[0].mon_rec[env.pairs[0].state_since-1][MON_PWR_R]
+            ));
+    check(env.pairs[0].seq_reads_checked > 15000, $sformatf(
+          "only %0d sequencer reads of pair 0 checked", env.pairs[0].seq_reads_checked));
+  endtask
+endclass
+
+// Reads of held sets right after SNAP_REQ, requests that meet, snapshot and pair reset
+class mz_tb_snap_reads extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("snap_reads", env);
+    budget = 1500 * TB_SLOTS + 600000;
+  endfunction
+
+  task write_windows(int p);
+    for (int j = 0; j < FFE_WORDS; j++) begin
+      if (j == int'(env.pairs[p].seq_act[REG_RX_FFE_CTRL][4:0])) continue;
+      write_ok(pair_addr(p, WIN_FFE + 4 * j), {8'($urandom()), 24'($urandom())});
+    end
+    for (int k = 0; k < DFE_WORDS; k += 3) begin
+      write_ok(pair_addr(p, WIN_DFE + 4 * k), {8'($urandom()), 24'($urandom())});
+    end
+  endtask
+
+  // Request in a slot, then one read of a held set at once
+  task request_and_read(int p, int request_slot, int set);
+    bit err;
+    logic [31:0] data;
+    logic [15:0] addr;
+    mz_tb_apb_req req;
+    case (set)
+      SNAP_EC:  addr = pair_addr(p, WIN_EC + 4 * urand_range(0, EC_WORDS - 1));
+      SNAP_FFE: addr = pair_addr(p, WIN_FFE + 4 * urand_range(0, FFE_WORDS - 1));
+      default:  addr = pair_addr(p, WIN_DFE + 4 * urand_range(0, DFE_WORDS - 1));
+    endcase
+    write_at_slot(request_slot, pair_addr(p, REG_PAIR_CMD), 1 << CMD_SNAP_REQ, err);
+    req = make_req(0, addr, '0, 4'h0, 0);
+    xfer(req);
+    check(!req.err, $sformatf("read of 0x%04h after SNAP_REQ completed with PSLVERR", addr));
+    read_expect(pair_addr(p, REG_STATUS), 1 << STATUS_SNAP_IN_FORCE, 1 << STATUS_SNAP_IN_FORCE, 0);
+    pair_cmd(p, 1 << CMD_SNAP_RELEASE);
+    frames(1);
+  endtask
+
+  task body();
+    int p = 0;
+    logic [31:0] data;
+    longint unsigned waits;
+
+    ec_start("short");
+    configure(p, RX_GAIN_RESET);
+    write_ok(pair_addr(p, REG_SEQ_GUARD), SHORT_GUARD);
+    commit(p);
+    frames(2);
+    write_windows(p);
+    write_ok(pair_addr(p, REG_SNAP_SEL), 7);
+    enter_all(ST_ECHO_TRAIN, 1);
+    frames(EC_HOLD + SHORT_GUARD + 20);
+
+    tb_info("reads of each held set right after SNAP_REQ in every slot");
+    for (int s = 0; s < TB_SLOTS; s++) request_and_read(p, s, s % 3);
+    waits = env.snap_waits_done;
+    check(waits >= 2 * TB_SLOTS / 3 - 1, $sformatf(
+          "only %0d FFE and DFE reads waited for the snapshot", waits));
+
+    tb_info("SNAP_REQ and SNAP_RELEASE in one write: no hold");
+    pair_cmd(p, 1 << CMD_SNAP_REQ | 1 << CMD_SNAP_RELEASE);
+    read_expect(pair_addr(p, WIN_FFE + 4 * urand_range(0, FFE_WORDS - 1)), 0, 0, 0);
+    frames(2);
+    read_expect(pair_addr(p, REG_STATUS), 0, 1 << STATUS_SNAP_IN_FORCE);
+    check(env.snap_waits_done == waits, "a read waited although the release won");
+
+    tb_info("SNAP_REQ while in force, and an echo write while in force");
+    write_ok(pair_addr(p, REG_SNAP_SEL), 1 << SNAP_EC);
+    pair_cmd(p, 1 << CMD_SNAP_REQ);
+    frames(2);
+    write_ok(pair_addr(p, REG_SNAP_SEL), 7);
+    pair_cmd(p, 1 << CMD_SNAP_REQ);
+    read_expect(pair_addr(p, REG_PAIR_CMD), 0, 1 << CMD_SNAP_REQ, 0);
+    read_ok(pair_addr(p, WIN_FFE), data, 0);
+    write_ok(pair_addr(p, WIN_EC + 4 * 5), 32'h0000_1234);
+    frames(3);
+    read_expect(pair_addr(p, WIN_EC + 4 * 5), 32'h0000_1234);
+    pair_cmd(p, 1 << CMD_SNAP_RELEASE);
+    frames(2);
+
+    tb_info("snapshot in force and a pair reset");
+    pair_cmd(p, 1 << CMD_SNAP_REQ);
+    frames(2);
+    pair_cmd(p, 1 << CMD_RESET);
+    read_expect(pair_addr(p, REG_STATUS), 1 << STATUS_IN_RESET,
+                1 << STATUS_IN_RESET | 1 << STATUS_SNAP_IN_FORCE);
+    frames(3);
+    read_expect(pair_addr(p, REG_STATUS), 0, 1 << STATUS_SNAP_IN_FORCE | 1 << STATUS_IN_RESET);
+    read_expect(pair_addr(p, WIN_DFE + 4 * 7), 0);
+
+    tb_info("SNAP_REQ in the frame of a pair reset");
+    pair_cmd(p, 1 << CMD_SNAP_REQ);
+    pair_cmd(p, 1 << CMD_RESET);
+    frames(3);
+    read_expect(pair_addr(p, REG_STATUS), 0, 1 << STATUS_SNAP_IN_FORCE);
+    read_expect(pair_addr(p, REG_PAIR_CMD), 0, 1 << CMD_SNAP_REQ);
+  endtask
+endclass
+
+// Coefficient windows around pair and global resets, the first cycle after each included
+class mz_tb_coef_resets extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("coef_resets", env);
+    budget = 1500 * TB_SLOTS + 600000;
+  endfunction
+
+  function logic [15:0] window_addr(int p, int set);
+    case (set)
+      SNAP_EC:  return pair_addr(p, WIN_EC + 4 * urand_range(0, EC_WORDS - 1));
+      SNAP_FFE: return pair_addr(p, WIN_FFE + 4 * urand_range(0, FFE_WORDS - 1));
+      default:  return pair_addr(p, WIN_DFE + 4 * urand_range(0, DFE_WORDS - 1));
+    endcase
+  endfunction
+
+  // One access of a random kind, its outcome checked by the reference
+  task access (int p, int set, int gap);
+    mz_tb_apb_req req = make_req(urand_range(0, 1), window_addr(p, set), $urandom(), 4'hF, gap);
+    xfer(req);
+  endtask
+
+  // Access whose access phase starts in slot 0 of the frame after this one
+  task access_at_boundary(int p, int set, output mz_tb_apb_req req);
+    req = make_req(urand_range(0, 1), window_addr(p, set), $urandom(), 4'hF, 0);
+    to_slot(TB_SLOTS - 2);
+    xfer(req);
+  endtask
+
+  task body();
+    longint unsigned end_frame;
+    bit err;
+    mz_tb_apb_req first;
+
+    start();
+    load_random(3);
+    enter_state(3, ST_DATA, 5);
+    frames(4);
+
+    tb_info("pair reset written in every slot, accesses through it and in its first cycle after");
+    for (int s = 0; s < TB_SLOTS; s++) begin
+      int p = s % 3;
+      int set = (s / 3) % 3;
+      write_at_slot(s, pair_addr(p, REG_PAIR_CMD), 1 << CMD_RESET, err);
+      if (s % 8 == 0) env.strobes.adc[p].extra.push_back(longint'(env.cycle) + 1);
+      access (p, set, 0);
+      end_frame = env.pairs[p].reset_end_frame;
+      while (env.frame < end_frame || (env.frame == end_frame && env.slot < 36)) begin
+        access (p, urand_range(0, 2), urand_range(0, 2));
+      end
+      if (env.frame != end_frame) begin
+        tb_error("testbench: missed the clearing frame of the reset");
+        continue;
+      end
+      access_at_boundary(p, set, first);
+      check(!first.err, $sformatf(
+            "pair %0d: window access from the first cycle after the reset completed with PSLVERR", p
+            ));
+      repeat (3) access (p, urand_range(0, 2), -1);
+    end
+
+    tb_info("global reset with a window access in the first cycle after it");
+    for (int i = 0; i < 6; i++) begin
+      int p = i % TB_PAIRS;
+      first = make_req(urand_range(0, 1), window_addr(p, i % 3), $urandom(), 4'hF, 0);
+      env.strobes.place_random(longint'(env.cycle));
+      reset_dut(urand_range(3, 12), first);
+      while (!first.done) sync();
+      check(first.err, "a window access in frame 0 completed without PSLVERR");
+      access_at_boundary(p, i % 3, first);
+      check(!first.err, $sformatf(
+            "pair %0d: window access from the start of frame 1 completed with PSLVERR", p));
+      repeat (4) access (urand_range(0, TB_PAIRS - 1), urand_range(0, 2), -1);
+    end
+  endtask
+endclass
+
+// A sustained converter rate offset on one pair, the others bit-exact
+class mz_tb_fifo_rate_offset extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("fifo_rate_offset", env);
+    budget = 1500 * TB_SLOTS + 300000;
+  endfunction
+
+  task body();
+    logic [31:0] data;
+    int offset_pair = urand_range(0, TB_PAIRS - 1);
+
+    start();
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      load_random(p);
+      enter_state(p, ST_DATA, urand_range(3, 6));
+      write_ok(pair_addr(p, REG_IRQ_ENABLE), 1 << IRQ_ADC_OVER | 1 << IRQ_DAC_UNDER);
+    end
+    frames(20);
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      check(env.pairs[p].cnt[CNT_ADC_OVER] == 0 && env.pairs[p].cnt[CNT_DAC_UNDER] == 0, $sformatf(
+            "pair %0d: converter error before the offset", p));
+    end
+
+    tb_info($sformatf("pair %0d: DAC strobes every 11 cycles, ADC strobes every 23", offset_pair));
+    env.strobes.dac[offset_pair].period = 11;
+    env.strobes.adc[offset_pair].period = 23;
+    frames(1000);
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      read_ok(pair_addr(p, REG_IRQ_STATUS), data);
+      read_ok(pair_addr(p, REG_CNT_ADC_OVER), data);
+      read_ok(pair_addr(p, REG_CNT_DAC_UNDER), data);
+      if (p == offset_pair) begin
+        check(env.pairs[p].cnt[CNT_ADC_OVER] > 30 && env.pairs[p].cnt[CNT_DAC_UNDER] > 30,
+              $sformatf(
+              "pair %0d: only %0d ADC overflows and %0d DAC underflows",
+              p,
+              env.pairs[p].cnt[CNT_ADC_OVER],
+              env.pairs[p].cnt[CNT_DAC_UNDER]
+              ));
+      end else begin
+        check(env.pairs[p].cnt[CNT_ADC_OVER] == 0 && env.pairs[p].cnt[CNT_DAC_UNDER] == 0,
+              $sformatf("pair %0d: converter error on a pair without offset", p));
+        check(env.pairs[p].samples > 4000, $sformatf(
+              "pair %0d: only %0d DAC samples compared", p, env.pairs[p].samples));
+      end
+    end
+    read_expect(REG_IRQ_SUMMARY, 1 << offset_pair);
+    check(vif.irq_o === 1'b1, "irq_o low with the converter errors enabled");
+  endtask
+endclass
+
+// Loss of the far-end signal in DATA moves the timing reference of a slave chip
+class mz_tb_los_ref_move extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("los_ref_move", env);
+    budget = 2500 * TB_SLOTS + 300000;
+  endfunction
+
+  task body();
+    int watched[$] = '{0, 1};
+    logic [31:0] data;
+
+    quiet_start('{0, 1, 2, 3});
+    env.timing = new(env.pairs, env.regs);
+    write_ok(REG_CHIP_CTRL, CHIP_CTRL_RESET | 1);
+    frames(2);
+    for (int p = 0; p < 2; p++) begin
+      env.strobes.channel[p].set_far(FAR_LEVEL);
+      load_random(p);
+      seq_settings(p, SHORT_QUIET, 400, 400, 400, 400, SHORT_GUARD, 1000);
+      write_ok(pair_addr(p, REG_SEQ_LOS_COUNT), 64);
+      write_ok(pair_addr(p, REG_SEQ_LOS_METRIC), 32'h00FF_FFFF);
+      write_ok(pair_addr(p, REG_IRQ_ENABLE), 1 << IRQ_SIGNAL_LOST);
+      enter_state(p, ST_DATA, 6);
+    end
+    enable(0);
+    frames(60);
+
+    tb_info("pair 0 leaves manual mode in DATA with the far end present");
+    write_ok(pair_addr(0, REG_MODE), {24'h0, 4'(ST_DATA), 4'h0});
+    commit(0);
+    run_seq(200, watched);
+    expect_state(0, ST_DATA, 7, 0);
+
+    tb_info("far end of pair 0 goes silent");
+    env.strobes.channel[0].set_far(0);
+    run_until(0, ST_SILENCE, 600, watched);
+    cycles(8);
+    read_expect(pair_addr(0, REG_IRQ_STATUS), 1 << IRQ_SIGNAL_LOST, 1 << IRQ_SIGNAL_LOST);
+    read_expect(pair_addr(0, REG_CNT_SIGNAL_LOST), 1);
+    check(vif.irq_o === 1'b1, "irq_o low with SIGNAL_LOST enabled");
+    run_seq(10, watched);
+    read_ok(REG_CHIP_STATUS, data);
+    check(data[1:0] == 2'd1 && !data[2], $sformatf(
+          "CHIP_STATUS 0x%0h after the loss, expected pair 1 in use without hold", data));
+
+    tb_info("pair 0 waits for onset, then trains again when the far end returns");
+    run_seq(SHORT_QUIET + 20, watched);
+    read_expect(pair_addr(0, REG_SEQ_STATUS), 1 << SEQ_ONSET_WAIT, 1 << SEQ_ONSET_WAIT);
+    env.strobes.channel[0].set_far(FAR_LEVEL);
+    run_until(0, ST_FAR_TRAIN, 40, watched);
+    run_seq(30, watched);
+    check(env.timing.moves >= 1, "the timing reference did not move");
+    expect_log(0, '{ST_DATA, ST_SILENCE, ST_FAR_TRAIN});
+  endtask
+endclass
+
+// Registers of the sequencer, receiver and monitors: reset values, ranges, staging, resets
+class mz_tb_seq_regs extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("seq_regs", env);
+    budget = 1500 * TB_SLOTS + 400000;
+  endfunction
+
+  function logic [31:0] valid_value(int unsigned offset);
+    logic [31:0] value = $urandom();
+    case (offset)
+      REG_SEQ_CTRL: value[0] = 0;
+      REG_RX_FFE_CTRL: value[12:8] = 5'(urand_range(2, 24));
+      REG_RX_DFE_CTRL: value[4:0] = 5'(urand_range(6, 20));
+      REG_RX_TIMING: begin
+        value[4:0]  = 5'(urand_range(0, 16));
+        value[12:8] = 5'(urand_range(0, 16));
+      end
+      REG_MON_CTRL: begin
+        value[4:0]  = 5'(urand_range(4, 16));
+        value[12:8] = 5'(urand_range(2, 12));
+      end
+      REG_SEQ_QUIET, REG_SEQ_SEG2, REG_SEQ_SEG3, REG_SEQ_SEG4, REG_SEQ_SEG5,
+          REG_SEQ_EXPORT_TIMEOUT, REG_SEQ_SILENCE_TIMEOUT:
+      value[19:0] = 20'(urand_range(1, SEQ_COUNT_MAX));
+      REG_SEQ_LOS_COUNT: value[15:0] = 16'(urand_range(1, 65535));
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  // A value out of range, or 0 where every value is in range
+  function bit invalid_value(int unsigned offset, output logic [31:0] value);
+    value = $urandom();
+    case (offset)
+      REG_RX_FFE_CTRL:
+      value[12:8] = 5'(urand_range(0, 1) ? urand_range(0, 1) : urand_range(25, 31));
+      REG_RX_DFE_CTRL: value[4:0] = 5'(urand_range(0, 1) ? urand_range(0, 5) : urand_range(21, 31));
+      REG_RX_TIMING: begin
+        value[4:0]  = 5'(urand_range(0, 16));
+        value[12:8] = 5'(urand_range(0, 16));
+        if (urand_range(0, 1)) value[4:0] = 5'(urand_range(17, 31));
+        else value[12:8] = 5'(urand_range(17, 31));
+      end
+      REG_MON_CTRL: begin
+        value[4:0]  = 5'(urand_range(4, 16));
+        value[12:8] = 5'(urand_range(2, 12));
+        if (urand_range(0, 1))
+          value[4:0] = 5'(urand_range(0, 1) ? urand_range(0, 3) : urand_range(17, 31));
+        else value[12:8] = 5'(urand_range(0, 1) ? urand_range(0, 1) : urand_range(13, 31));
+      end
+      REG_SEQ_QUIET, REG_SEQ_SEG2, REG_SEQ_SEG3, REG_SEQ_SEG4, REG_SEQ_SEG5,
+          REG_SEQ_EXPORT_TIMEOUT, REG_SEQ_SILENCE_TIMEOUT:
+      value[19:0] = '0;
+      REG_SEQ_LOS_COUNT: value[15:0] = '0;
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // Every register once: the reference checks the value of each read
+  task read_all(int p);
+    logic [31:0] data;
+    foreach (SEQ_REG_LIST[i]) read_ok(pair_addr(p, SEQ_REG_LIST[i].offset), data);
+    foreach (SEQ_RO_LIST[i]) read_ok(pair_addr(p, SEQ_RO_LIST[i]), data);
+    read_ok(pair_addr(p, REG_CNT_SIGNAL_LOST), data);
+    read_ok(pair_addr(p, WIN_FFE + 4 * int'(env.pairs[p].seq_act[REG_RX_FFE_CTRL][4:0])), data);
+  endtask
+
+  task body();
+    logic [31:0] data;
+    logic [31:0] bad;
+    int unsigned offset;
+
+    start();
+    tb_info("reset values");
+    for (int p = 0; p < TB_PAIRS; p++) read_all(p);
+    foreach (SEQ_REG_LIST[i]) begin
+      read_expect(pair_addr(0, SEQ_REG_LIST[i].offset), SEQ_REG_LIST[i].reset);
+    end
+
+    tb_info("values in and out of range, read-only registers, partial strobes");
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      foreach (SEQ_REG_LIST[i]) begin
+        offset = SEQ_REG_LIST[i].offset;
+        data   = valid_value(offset);
+        write_ok(pair_addr(p, offset), data);
+        read_expect(pair_addr(p, offset), data & mz_tb_regs::seq_field_mask(offset));
+        if (invalid_value(offset, bad)) write_error(pair_addr(p, offset), bad);
+        write_error(pair_addr(p, offset), valid_value(offset), 4'(urand_range(0, 14)));
+        read_expect(pair_addr(p, offset), data & mz_tb_regs::seq_field_mask(offset));
+      end
+      foreach (SEQ_RO_LIST[i]) write_error(pair_addr(p, SEQ_RO_LIST[i]), $urandom());
+      write_error(pair_addr(p, REG_CNT_SIGNAL_LOST), $urandom());
+      read_all(p);
+    end
+
+    tb_info("commit: the active copies take the staged values");
+    for (int p = 0; p < TB_PAIRS; p++) commit(p);
+    frames(2);
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      offset = WIN_FFE + 4 * int'(env.pairs[p].seq_act[REG_RX_FFE_CTRL][4:0]);
+      write_error(pair_addr(p, offset), $urandom());
+      read_all(p);
+    end
+    run_seq(200, '{0, 1, 2, 3});
+
+    tb_info("pair reset keeps the settings and clears the rest");
+    pair_cmd(1, 1 << CMD_RESET);
+    read_all(1);
+    frames(3);
+    read_all(1);
+    run_seq(100, '{1});
+
+    tb_info("global reset");
+    reset_dut(urand_range(3, 12));
+    frames(1);
+    for (int p = 0; p < TB_PAIRS; p++) read_all(p);
+    check(env.regs.reads_checked > 900 && env.pairs[1].seq_reads_checked > 400, $sformatf(
+          "only %0d register reads and %0d sequencer reads of pair 1 checked",
+          env.regs.reads_checked,
+          env.pairs[1].seq_reads_checked
+          ));
+  endtask
+endclass
