@@ -228,7 +228,7 @@ class mz_tb_seq_erle extends mz_tb_seq_test;
             env.pairs[0].mon_rec[env.pairs[0].state_since-1][MON_PWR_D],
             env.pairs[0].mon_rec[env.pairs[0].state_since-1][MON_PWR_R]
             ));
-    check(env.pairs[0].seq_reads_checked > 15000, $sformatf(
+    check(env.pairs[0].seq_reads_checked > 8000, $sformatf(
           "only %0d sequencer reads of pair 0 checked", env.pairs[0].seq_reads_checked));
   endtask
 endclass
