@@ -82,8 +82,10 @@ not exist yet.
        and any access in that window or still waiting completes with an error
        and no effect.
      - reset_mid_traffic for the transmit windows, ec_window for the echo
-       window in every slot and right after a pair reset request. Planned:
-       the FFE and DFE windows, and echo accesses around a global reset
+       window in every slot and right after a pair reset request,
+       coef_resets for the echo, FFE and DFE windows through pair resets
+       written in every slot and through global resets, each with an access
+       from the first cycle after the reset
    * - After a silence the leaky power estimate lags the delay line, and with
        a leak shift of 10 the step reaches about 2.7 times its steady value
        and the coefficients saturate.
@@ -98,7 +100,8 @@ not exist yet.
      - minor
      - A status bit shows the snapshot in force, and reads of a selected set
        wait until it is.
-     - Planned: reads in the slots right after the request
+     - snap_reads: a read of the echo, FFE or DFE set right after
+       ``SNAP_REQ`` written in every slot waits until the hold is in force
    * - One echo canceller, about 50,000 cells, is larger than one layout run
        handles.
      - serious
@@ -147,14 +150,16 @@ not exist yet.
      - serious
      - Fixed by zero substitution and discard counts. The testbench models the
        FIFOs from the converter ports.
-     - adc_fifo_errors, dac_underflow_align
+     - adc_fifo_errors, dac_underflow_align, fifo_rate_offset for a
+       sustained converter rate offset on one pair with the others bit-exact
    * - A pair reset at one end could not retrain because the far end never
        left DATA.
      - serious
      - Fixed in the specification by loss-of-signal detection, which returns
        the far end to SILENCE. Sequencer not built.
-     - Planned: back-to-back pair reset of one end in DATA, both ends back in
-       DATA
+     - los_ref_move for the loss detection at one end, its return to
+       SILENCE and the move of the timing reference. Planned: back-to-back
+       pair reset of one end in DATA, both ends back in DATA
    * - A rate change lost payload bits because beats carried no bit count.
      - serious
      - Fixed by ``tx_payload_bits_o`` and ``rx_payload_bits_o``.

@@ -36,6 +36,41 @@ Loss of far-end signal                       Needs the receiver. The timing refe
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
+Tests that fail
+---------------
+
+These tests fail against the present design, each for a unit or register
+that is specified but not built. They are listed in
+``dv/tests/known_failures.list``, so ``make test`` reports them without
+failing.
+
+============================== ====================================================
+Test                           Reason
+============================== ====================================================
+``seq_regs``                   The sequencer, monitor, receiver and export
+                               registers are not mapped.
+``seq_silence``                The sequencer is not built, so a pair stays in IDLE
+                               with ``SEQ_CTRL.ENABLE`` set.
+``seq_slave_onset``            No onset detection, and the registers are not
+                               mapped.
+``seq_erle``                   No ERLE check, and the monitors are not mapped.
+``snap_reads``                 Snapshots are not built, and the FFE and DFE windows
+                               answer with an error.
+``coef_resets``                The FFE and DFE windows answer with an error outside
+                               a reset.
+``los_ref_move``               Loss of signal is not built, so the pair stays in
+                               DATA and the timing reference does not move.
+``tx_training_export``         The segment guard is not built, so the echo
+                               canceller updates during the first ``SEQ_GUARD``
+                               symbols of a manual ECHO_TRAIN.
+``ec_erle_short``,             ``SEQ_GUARD`` is not mapped, and the tests set it to
+``ec_erle_medium``,            zero.
+``ec_erle_long``,
+``ec_silent_p_zero``,
+``ec_leak_edges``,
+``ec_counters``, ``ec_window``
+============================== ====================================================
+
 Targets not met
 ---------------
 
@@ -86,3 +121,24 @@ Weaknesses found
   canceller's miter failed as it should.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
+- The top-level testbench does not run the receiver's slicer and decoder
+  yet, so ``MON_PWR_E`` and ``MON_PM_GROWTH`` are not checked and the model's
+  MSE check sees e(n) = 0. The sequencer's export entry (the export bank
+  loaded from the feedback coefficients), the MSE check, the export timeout,
+  the moves to SWITCHOVER and DATA and the receive half of
+  ``COMMIT_AT_INDEX`` are in the model and its self-test, but no top-level
+  test reaches them, because they need a far end. The full startup of two
+  instances is not written, as the back-to-back testbench is not on the main
+  branch yet.
+- A read that waits for a snapshot when a pair reset begins cannot be made
+  through the single APB port, as with the echo window, so its abort is not
+  checked.
+- ``seq_erle`` and ``los_ref_move`` run DUPLEX_TRAIN and DATA with the model
+  given e(n) = 0. Once the decision unit gives a slicer error, these states
+  need the receiver model's e(n) to keep the echo comparisons exact.
+- The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
+  far-end transmitter through a channel.
+- The sequencer's timing where the specification leaves a cycle open
+  (``ENABLE``, the first frame after a pair reset, timeouts counted in frames,
+  the hand-over from a manual state) is the testbench's reading, listed in the
+  verification document, section Rules settled by the testbench.

@@ -102,10 +102,42 @@ Slave chip, after the change of role         ``pll_ref_pair_o`` is ``REF_PAIR``.
 ``TX_DATA_INDEX``                            Within one below and two above the index of the
                                              last DATA symbol sent (checked in ``apb_regs``)
 ``pll_phase_o``                              Checked to be zero in reset and in IDLE only
-DFE and FFE windows                          Not checked (units not built)
-Adaptive registers of units not built        Mapped, not checked (``SEQ_*``, ``SNAP_SEL``,
-                                             ``EXPORT_STATUS``, the receiver's and the
-                                             monitors' registers)
+DFE and FFE windows                          Checked from a reset until the loop of the
+                                             window first runs (the feedback equalizer in
+                                             FAR_TRAIN or DUPLEX_TRAIN, the equalizer once
+                                             ``SEQ_STATUS.FFE_ON`` is set)
+``SEQ_CTRL.ENABLE`` written in frame n       The pair leaves IDLE for SILENCE at the end of
+                                             frame n + 1, because the sequencer decides on
+                                             the value in force in the frame that ends
+First frame after a pair reset               IDLE, also with ``ENABLE`` set
+Segment, silence and export timeouts         Counted in frames from the first frame of the
+                                             state, so a limit L ends the state at the end
+                                             of the frame in which ``SEQ_COUNT`` is L - 1
+A commit that clears ``MODE.MANUAL``         The sequencer takes over the state in force at
+                                             the next boundary, with its quiet and loss
+                                             counts at zero
+``MON_PWR_*``, ``SEQ_STATUS.ENERGY``         A read in slot 45 or later returns the update of
+                                             its own frame, an earlier read that of the frame
+                                             before
+``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
+                                             before
+``MON_PWR_E``, ``MON_PM_GROWTH``             Not checked until the testbench runs the
+                                             receiver's slicer and decoder. The growth
+                                             monitor is checked as zero until the pair has
+                                             been in data mode.
+``EXPORT_STATUS``, ``CNT_EXPORT_*``          Zero until the pair has been in DFE_EXPORT or
+                                             SWITCHOVER since its reset. ``FAR_BITS`` is not
+                                             checked, as it has no reset value.
+``RX_PHASE``, ``RX_TIMING_INT``              Zero in reset and while the pair has been in
+                                             IDLE, SILENCE, FAIL or a following ECHO_TRAIN
+                                             for two frames, else not checked
+``RX_DATA_INDEX``                            Checked in frames whose data mode equals that of
+                                             the frame before. In manual DATA the receive
+                                             side is in data mode from the first DATA frame.
+Read of a held set before the hold           Completes in slot 0 of the next frame (FFE and
+                                             DFE windows), or two slots after the row read of
+                                             the next frame's pass (echo window)
+``SNAP_RELEASE`` while a request waits       Cancels the request, as in one write
 ============================================ ===============================================
 
 The reference also makes these choices. A DAC strobe in the cycle of a shaper
@@ -152,7 +184,14 @@ flags always.
 
 The testbench calls ``mz_model_rx_symbol`` for each running pair in slot 47 of
 every frame, after the transmit call of the symbol and before that of the
-next one. Its samples are the ones the testbench's own ADC FIFO reference
+next one. It passes the segment guard of the symbol and the echo snapshot in
+force in the frame. At the boundary that follows, ``mz_model_seq_symbol``
+takes dg_0(n) and residual_0(n) of that call, updates the monitors and gives
+the state of the next frame, which the reference then uses for the
+transmitter, the echo canceller and every register. The sequencer follows
+``SEQ_COUNT`` in manual states too, so the guards hold the loops there as
+well. The loop tests set ``SEQ_GUARD`` to zero because they plan their
+updates from the 384-symbol hold alone. Its samples are the ones the testbench's own ADC FIFO reference
 drains in slots 8 and 20. Slot 47 comes after every echo window access that
 the frame's pass serves has started its access phase, so the testbench hands
 each such access to the model first (``mz_model_ec_read`` before
@@ -300,6 +339,54 @@ Test                         What it checks                                     
                              compared in every cycle, ``CHIP_STATUS`` read in each
                              interval, every change of the outputs listed, and the
                              other pairs' DAC samples counted.
+``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
+                             read-only writes and the staged and active copies of every staging, reset values, pair reset
+                             sequencer, receiver and monitor register. The FFE
+                             reference tap reads ``RX_FFE_REF`` and refuses a write.
+                             Through a pair reset the settings keep and the rest
+                             clears. Monitors read in random slots on the loud ramp
+                             with random shifts.
+``seq_silence``              ``ENABLE`` on three pairs of a master chip, the quiet      IDLE to SILENCE, quiet count, master's
+                             count on two quiet pairs and their move to ECHO_TRAIN with move to ECHO_TRAIN, silence timeout,
+                             the guard. The pair on the loud ramp fails by the silence  FAIL and its cause, ``IRQ_STATUS.FAIL``
+                             timeout (cause 1, ``IRQ_STATUS.FAIL``, ``irq_o``), stays
+                             in FAIL for 100 frames, and starts again from IDLE after a
+                             pair reset. A pair without ``ENABLE`` stays in IDLE.
+                             State, ``SEQ_STATUS``, ``SEQ_COUNT`` and three monitors
+                             read in every frame.
+``seq_slave_onset``          Slave chip on quiet channels, waiting for onset 200 frames Slave onset by energy detect,
+                             past ``SEQ_SILENCE_TIMEOUT`` with ``ONSET_WAIT``, then a   ``ONSET_WAIT``, ``ENERGY``, guard, slave
+                             far-end 2-PAM source on one pair, FAR_TRAIN, the final     segments 2 to 4, ``FFE_ON``
+                             ECHO_TRAIN and the second FAR_TRAIN. The other pair keeps
+                             waiting.
+``seq_erle``                 Two pairs of a master chip on the short echo loop through  ERLE check, monitors, master segments 1
+                             segments 1 to 4 (1,500, 100 and 2,500 symbols). Pair 0     to 5, FAIL cause 2
+                             passes ``SEQ_ERLE_MIN`` 100 into DUPLEX_TRAIN, pair 1
+                             fails 1,000,000 with cause 2. Monitors read in every
+                             frame.
+``snap_reads``               ``SNAP_REQ`` written in every slot with a read of the      Snapshots, reads waiting for the hold,
+                             echo, FFE or DFE window right after it, on an updating     requests that meet, snapshot and pair
+                             pair. FFE and DFE reads must complete in slot 0 of the     reset
+                             next frame, echo reads with the next pass. ``SNAP_REQ``
+                             with ``SNAP_RELEASE`` in one write, ``SNAP_REQ`` while in
+                             force, an echo write while in force, a pair reset while in
+                             force and in the frame of a request.
+``coef_resets``              A pair reset written in every slot, with echo, FFE and DFE Coefficient access and a pair or global
+                             accesses through the reset and one whose access phase      reset, ADC strobe during a pair reset
+                             starts in slot 0 of the first frame after it, an extra ADC
+                             strobe in the first reset cycle, while another pair
+                             carries DATA. Six global resets with a window access in
+                             frame 0 (refused) and one starting in slot 0 of frame 1.
+``fifo_rate_offset``         All pairs in DATA, then 1,000 frames with one pair's DAC   Sustained converter rate offset on one
+                             strobes every 11 cycles and ADC strobes every 23. Its FIFO pair
+                             errors, counters, ``IRQ_SUMMARY`` and ``irq_o`` must show,
+                             and the other pairs stay bit-exact and free of errors.
+``los_ref_move``             Slave chip, pairs 0 and 1 in manual DATA with a far-end    Loss of the far-end signal, SILENCE,
+                             source. Pair 0, the reference, hands DATA to the           ``SIGNAL_LOST``, ``CNT_SIGNAL_LOST``,
+                             sequencer, its far end goes silent, and after the loss     timing reference moving on the loss
+                             count it returns to SILENCE with ``SIGNAL_LOST`` and the
+                             counter. The reference moves to pair 1. Pair 0 waits for
+                             onset and trains again when the far end returns.
 ============================ ========================================================== ========================================
 
 Note that an extra DAC strobe that is not balanced by a missing one moves the
@@ -324,12 +411,14 @@ Receive payload bit count               Rate change under traffic with every dec
                                         ``rx_payload_bits_o`` compared
 Export handshake with lost frames       Each export frame and each marker dropped in turn, in both
                                         directions and every order of arrival
-Snapshot read right after the request   Echo, FFE and DFE reads in the slots after ``SNAP_REQ``
 Large first postcursor                  Feedback tap b_1 converges to the channel's value and the
                                         MSE monitor matches the model
 Timing loop                             Phase word wander bounded over the long data-mode runs
 Full startup                            IDLE to DATA on four pairs, every state change against the
                                         model, and 40,000 symbols at 128-PAM with every loop adapting
+Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
+                                        feedback coefficients, the MSE check, the export timeout
+Receive half of ``COMMIT_AT_INDEX``     A receive rate change at an index in data mode
 ======================================= ===========================================================
 
 Measured ERLE
