@@ -60,6 +60,8 @@ Test                           Reason
                                a reset.
 ``los_ref_move``               Loss of signal is not built, so the pair stays in
                                DATA and the timing reference does not move.
+``rx_commit_index``            The receive DATA counter and the receive half of
+                               ``COMMIT_AT_INDEX`` are not built.
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
@@ -125,9 +127,9 @@ Weaknesses found
   yet, so ``MON_PWR_E`` and ``MON_PM_GROWTH`` are not checked and the model's
   MSE check sees e(n) = 0. The sequencer's export entry (the export bank
   loaded from the feedback coefficients), the MSE check, the export timeout,
-  the moves to SWITCHOVER and DATA and the receive half of
-  ``COMMIT_AT_INDEX`` are in the model and its self-test, but no top-level
-  test reaches them, because they need a far end. The full startup of two
+  and the moves to SWITCHOVER and DATA are in the model and its self-test,
+  but no top-level test reaches them, because they need a far end. The
+  receive half of ``COMMIT_AT_INDEX`` is tested in manual DATA only. The full startup of two
   instances is not written, as the back-to-back testbench is not on the main
   branch yet.
 - A read that waits for a snapshot when a pair reset begins cannot be made

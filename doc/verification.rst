@@ -387,6 +387,10 @@ Test                         What it checks                                     
                              count it returns to SILENCE with ``SIGNAL_LOST`` and the
                              counter. The reference moves to pair 1. Pair 0 waits for
                              onset and trains again when the far end returns.
+``rx_commit_index``          One pair in manual DATA. ``RX_DATA_INDEX`` read in every   Receive DATA counter, receive half of
+                             slot, a receive rate committed at an index 40 symbols      ``COMMIT_AT_INDEX``
+                             ahead, ``STATUS.RX_BITS`` and the pending flag before and
+                             after it, and the index read as zero outside DATA.
 ============================ ========================================================== ========================================
 
 Note that an extra DAC strobe that is not balanced by a missing one moves the
@@ -418,7 +422,6 @@ Full startup                            IDLE to DATA on four pairs, every state 
                                         model, and 40,000 symbols at 128-PAM with every loop adapting
 Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
                                         feedback coefficients, the MSE check, the export timeout
-Receive half of ``COMMIT_AT_INDEX``     A receive rate change at an index in data mode
 ======================================= ===========================================================
 
 Measured ERLE

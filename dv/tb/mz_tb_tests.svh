@@ -25,6 +25,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_fifo_rate_offset fifo_rate_offset;
   mz_tb_los_ref_move los_ref_move;
   mz_tb_seq_regs seq_regs;
+  mz_tb_rx_commit_index rx_commit_index;
 
   case (name)
     "tx_pam_all": begin
@@ -130,6 +131,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "seq_regs": begin
       seq_regs = new(env);
       return seq_regs;
+    end
+    "rx_commit_index": begin
+      rx_commit_index = new(env);
+      return rx_commit_index;
     end
     default: return null;
   endcase

@@ -638,3 +638,52 @@ class mz_tb_seq_regs extends mz_tb_seq_test;
           ));
   endtask
 endclass
+
+// Receive DATA index in every slot and the receive half of an indexed commit
+class mz_tb_rx_commit_index extends mz_tb_seq_test;
+  function new(mz_tb_env env);
+    super.new("rx_commit_index", env);
+    budget = 400 * TB_SLOTS + 300000;
+  endfunction
+
+  task body();
+    logic [31:0] data;
+    bit err;
+    int p = urand_range(0, TB_PAIRS - 1);
+    int index;
+
+    start();
+    load_random(p);
+    set_mode(p, ST_DATA);
+    set_rate(p, 6, 5);
+    commit(p);
+    frames(2);
+
+    tb_info($sformatf("pair %0d: RX_DATA_INDEX read in every slot", p));
+    for (int s = 0; s < TB_SLOTS; s++) begin
+      read_at_slot(s, pair_addr(p, REG_RX_DATA_INDEX), data, err);
+      check(!err && data == 32'(env.frame - env.pairs[p].rx_data_frame) + 32'(s > RX_INDEX_SLOT),
+            $sformatf("RX_DATA_INDEX %0d in slot %0d of frame %0d", data, s, env.frame));
+    end
+
+    tb_info("indexed commit of the receive rate");
+    index = int'(env.frame - env.pairs[p].rx_data_frame) + 40;
+    write_ok(pair_addr(p, REG_COMMIT_INDEX), 32'(index));
+    set_rate(p, 6, 3);
+    pair_cmd(p, 1 << CMD_COMMIT_AT_INDEX);
+    read_expect(pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT_AT_INDEX, 1 << CMD_COMMIT_AT_INDEX);
+    read_expect(pair_addr(p, REG_STATUS), 5 << STATUS_RX_BITS_LSB, 7 << STATUS_RX_BITS_LSB);
+    frames(30);
+    read_expect(pair_addr(p, REG_STATUS), 5 << STATUS_RX_BITS_LSB, 7 << STATUS_RX_BITS_LSB);
+    frames(20);
+    check(env.pairs[p].cai_rx_frame == env.pairs[p].rx_data_frame + longint'(index),
+          "the receive half of the indexed commit did not take effect at its index");
+    read_expect(pair_addr(p, REG_PAIR_CMD), 0, 1 << CMD_COMMIT_AT_INDEX);
+    read_expect(pair_addr(p, REG_STATUS), 3 << STATUS_RX_BITS_LSB, 7 << STATUS_RX_BITS_LSB);
+
+    tb_info("out of DATA the index reads zero");
+    enter_state(p, ST_DUPLEX_TRAIN, 6);
+    frames(3);
+    read_expect(pair_addr(p, REG_RX_DATA_INDEX), 0);
+  endtask
+endclass
