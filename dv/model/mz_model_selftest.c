@@ -2180,6 +2180,66 @@ static void test_sequencer(void) {
   check("cause 2", (mz_model_seq_status(3) >> 8) & 7, 2);
   mz_model_pair_reset(3);
   check("pair reset clears the cause", mz_model_seq_status(3), 0);
+
+  /* Fail by the MSE check and by the export timeout */
+  seq_short_segments(3);
+  mz_model_seq_set(3, 0x1E4, 0);
+  mz_model_seq_set(3, 0x1E8, 100);
+  mz_model_seq_set(3, 0x1D8, 7);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  check("ERLE check passes with SEQ_ERLE_MIN 0", next, ST_DUPLEX_TRAIN);
+  do {
+    next = seq_step(3, MASTER, 0, 0, 20000, &events);
+  } while (next == ST_DUPLEX_TRAIN);
+  check("MSE check fails above SEQ_MSE_MAX", next, ST_FAIL);
+  check("cause 3", (mz_model_seq_status(3) >> 8) & 7, 3);
+
+  mz_model_pair_reset(3);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_run(3, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
+  check("MSE check passes at zero error", next, ST_DFE_EXPORT);
+  mz_model_seq_symbol(3, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 1, 0,
+                      &next, &events);
+  check("SWITCHOVER on HOLD_FAR, FAR_ACK and ACK_SENT", next, ST_SWITCHOVER);
+  frames = 1 + seq_run(3, MASTER, ST_SWITCHOVER, 0, 100, &next, &events);
+  check("export timeout counts DFE_EXPORT and SWITCHOVER", frames, 7);
+  check("export timeout fails", next, ST_FAIL);
+  check("cause 4", (mz_model_seq_status(3) >> 8) & 7, 4);
+
+  /* Manual states: forced state, no transitions, guard kept, segment 0 */
+  mz_model_pair_reset(2);
+  mz_model_seq_symbol(2, MASTER, 0, 1, ST_ECHO_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      0, 0, 0, &next, &events);
+  check("manual commit forces the state", next, ST_ECHO_TRAIN);
+  check("segment 0 in manual mode", mz_model_seq_status(2) & 0xF, 0);
+  check("guard in manual ECHO_TRAIN", mz_model_seq_guard(2), 1);
+  for (frames = 0; frames < 50; frames++) {
+    mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                        &next, &events);
+  }
+  check("manual ECHO_TRAIN holds past its segment length", next, ST_ECHO_TRAIN);
+  check("SEQ_COUNT runs in manual mode", mz_model_seq_count(2), 50);
+  check("guard ends after SEQ_GUARD symbols", mz_model_seq_guard(2), 0);
+  mz_model_seq_symbol(2, MASTER, 1, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0,
+                      1, &next, &events);
+  for (frames = 0; frames < 10; frames++) {
+    mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
+                        &next, &events);
+  }
+  check("no loss detection in manual DATA", next, ST_DATA);
+  mz_model_seq_symbol(2, MASTER, 1, 0, -1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
+                      &next, &events);
+  check("segment 7 once MANUAL clears in DATA", mz_model_seq_status(2) & 0xF, 7);
+  frames = seq_run(2, MASTER, ST_DATA, 0, 100, &next, &events);
+  check("loss count starts at the hand-over", frames, 4);
 }
 
 int main(void) {
