@@ -115,7 +115,9 @@ Segment, silence and export timeouts         Counted in frames from the first fr
                                              of the frame in which ``SEQ_COUNT`` is L - 1
 A commit that clears ``MODE.MANUAL``         The sequencer takes over the state in force at
                                              the next boundary, with its quiet and loss
-                                             counts at zero
+                                             counts at zero. An ECHO_TRAIN or FAR_TRAIN
+                                             taken over is the role's first segment in
+                                             that state.
 ``MON_PWR_*``, ``SEQ_STATUS.ENERGY``         A read in slot 45 or later returns the update of
                                              its own frame, an earlier read that of the frame
                                              before
