@@ -16,7 +16,9 @@ virtual class mz_tb_seq_test extends mz_tb_ec_test;
     foreach (list[i]) place_adc(list[i], urand_range(1, 21));
   endtask
 
-  // Staged sequencer settings, committed together
+  // Staged sequencer settings, committed together. The tests shorten every
+  // segment and timeout through these registers so that a run stays within
+  // about three minutes of one core.
   task seq_settings(int p, int quiet, int seg2, int seg3, int seg4, int seg5, int guard,
                     int silence_timeout);
     write_ok(pair_addr(p, REG_SEQ_QUIET), 32'(quiet));
