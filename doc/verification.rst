@@ -363,7 +363,7 @@ Test                         What it checks                                     
                              waiting.
 ``seq_erle``                 Two pairs of a master chip on the short echo loop through  ERLE check, monitors, master segments 1
                              segments 1 to 4 (1,500, 100 and 2,500 symbols). Pair 0     to 5, FAIL cause 2
-                             passes ``SEQ_ERLE_MIN`` 100 into DUPLEX_TRAIN, pair 1
+                             passes ``SEQ_ERLE_MIN`` 10 into DUPLEX_TRAIN, pair 1
                              fails 1,000,000 with cause 2. Monitors read in every
                              frame.
 ``snap_reads``               ``SNAP_REQ`` written in every slot with a read of the      Snapshots, reads waiting for the hold,

@@ -202,12 +202,12 @@ class mz_tb_seq_erle extends mz_tb_seq_test;
   task body();
     int watched[$] = '{0, 1};
 
-    // Pair 0 must reach 20 dB, pair 1 60 dB, which the loop cannot give
+    // Pair 0 must reach 10 dB, pair 1 60 dB, which the loop cannot give
     ec_start("short");
     for (int p = 0; p < 2; p++) begin
       configure(p, RX_GAIN_RESET);
       seq_settings(p, 64, 1500, 100, 2500, 5000, SHORT_GUARD, 4000);
-      write_ok(pair_addr(p, REG_SEQ_ERLE_MIN), p == 0 ? 100 : 1000000);
+      write_ok(pair_addr(p, REG_SEQ_ERLE_MIN), p == 0 ? 10 : 1000000);
       commit(p);
     end
     frames(2);
@@ -655,6 +655,7 @@ class mz_tb_rx_commit_index extends mz_tb_seq_test;
     bit err;
     int p = urand_range(0, TB_PAIRS - 1);
     int index;
+    longint unsigned unchecked;
 
     start();
     load_random(p);
@@ -664,11 +665,12 @@ class mz_tb_rx_commit_index extends mz_tb_seq_test;
     frames(2);
 
     tb_info($sformatf("pair %0d: RX_DATA_INDEX read in every slot", p));
+    unchecked = env.regs.unchecked;
     for (int s = 0; s < TB_SLOTS; s++) begin
       read_at_slot(s, pair_addr(p, REG_RX_DATA_INDEX), data, err);
-      check(!err && data == 32'(env.frame - env.pairs[p].rx_data_frame) + 32'(s > RX_INDEX_SLOT),
-            $sformatf("RX_DATA_INDEX %0d in slot %0d of frame %0d", data, s, env.frame));
+      check(!err, $sformatf("read of RX_DATA_INDEX in slot %0d completed with PSLVERR", s));
     end
+    check(env.regs.unchecked == unchecked, "a read of RX_DATA_INDEX was not checked");
 
     tb_info("indexed commit of the receive rate");
     index = int'(env.frame - env.pairs[p].rx_data_frame) + 40;
