@@ -374,11 +374,12 @@ Test                         What it checks                                     
                              force, an echo write while in force, a pair reset while in
                              force and in the frame of a request.
 ``coef_resets``              A pair reset written in every slot, with echo, FFE and DFE Coefficient access and a pair or global
-                             accesses through the reset and one whose access phase      reset, ADC strobe during a pair reset
-                             starts in slot 0 of the first frame after it, an extra ADC
-                             strobe in the first reset cycle, while another pair
-                             carries DATA. Six global resets with a window access in
-                             frame 0 (refused) and one starting in slot 0 of frame 1.
+                             accesses through the reset, one whose access phase starts  reset, ADC strobe during a pair reset
+                             in slot 0 of the first frame after it and more through the
+                             rest of that frame, an extra ADC strobe in the first reset
+                             cycle, while another pair carries DATA. Six global resets
+                             with a window access in frame 0 (refused) and one starting
+                             in slot 0 of frame 1.
 ``fifo_rate_offset``         All pairs in DATA, then 1,000 frames with one pair's DAC   Sustained converter rate offset on one
                              strobes every 11 cycles and ADC strobes every 23. Its FIFO pair
                              errors, counters, ``IRQ_SUMMARY`` and ``irq_o`` must show,

@@ -391,7 +391,7 @@ class mz_tb_coef_resets extends mz_tb_seq_test;
       check(!first.err, $sformatf(
             "pair %0d: window access from the first cycle after the reset completed with PSLVERR", p
             ));
-      repeat (3) access (p, urand_range(0, 2), -1);
+      while (env.frame == end_frame + 1) access (p, urand_range(0, 2), 0);
     end
 
     tb_info("global reset with a window access in the first cycle after it");
