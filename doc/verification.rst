@@ -230,6 +230,11 @@ is loaded a pair's ADC sees the default ramp. The echo tests load it before
 the global reset, because the ramp would leave an offset in the DC estimate
 that decays over about 32,768 symbols.
 
+A channel can also be quiet, with no echo path, so that its ADC sees only the
+noise and a far-end test source. The source adds a random 2-PAM level, held
+for both samples of a symbol, to every ADC sample. It stands in for the far
+end in the single-instance tests of onset and loss of signal.
+
 ERLE meter
 ~~~~~~~~~~
 
