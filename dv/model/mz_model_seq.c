@@ -16,7 +16,6 @@
 #define GROWTH_MAX 8128
 
 /* Register offsets taken by mz_model_seq_set */
-#define OFF_MODE 0x000
 #define OFF_SEQ_CTRL 0x02C
 #define OFF_RX_FFE_CTRL 0x148
 #define OFF_MON_CTRL 0x180
