@@ -154,7 +154,7 @@ selftest:
 
 # Test loop tables in dv/tests/cases, with the generator's checks
 loops:
-	python3 dv/loops/mz_loops.py
+	python3 dv/loops/mz_loops.py --b2b
 
 # Deliberate one-line faults in copies of the RTL, each run against its test
 mutants:
