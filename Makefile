@@ -23,17 +23,25 @@ PARAMS_reduced := NUM_PAIRS=1 LANES=16
 # Testbenches: the top level, and each unit folder under dv/unit with a tb.f.
 # A unit bench dv/unit/U has its top mz_U_tb around mz_U, unless DUT_U names
 # another module, and its tests in dv/unit/U/tests.list.
-BENCHES := top $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f)))
+BENCHES := top b2b $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 FILES_top := $(RTL_F) $(wildcard $(MACRO_F)) rtl/mz_checkers.f dv/tb.f
 TB_TOP_top := mz_tb
 DUT_top := $(TOP)
 DUT_viterbi := mz_tcs_viterbi
 TESTS_top := dv/tests/tests.list
+
+# Two chips back to back through the loop channel
+FILES_b2b := $(RTL_F) $(wildcard $(MACRO_F)) rtl/mz_checkers.f dv/b2b/tb.f
+TB_TOP_b2b := mz_b2b_tb
+DUT_b2b := $(TOP)
+TESTS_b2b := dv/b2b/tests.list
+SOURCES_b2b := dv/b2b/mz_b2b_channel.c dv/b2b/mz_b2b_float.c
 bench_files = $(or $(FILES_$(1)),dv/unit/$(1)/tb.f)
 bench_tests = $(or $(TESTS_$(1)),dv/unit/$(1)/tests.list)
 bench_top = $(or $(TB_TOP_$(1)),mz_$(1)_tb)
 bench_dut = $(or $(DUT_$(1)),mz_$(1))
 bench_env = TB_FILELISTS="$(call bench_files,$(1))" TB_TOP=$(call bench_top,$(1)) \
+  TB_SOURCES="$(TB_SOURCES) $(SOURCES_$(1))" \
   DUT=$(call bench_dut,$(1)) SIM_CACHE=$(BUILD)/test/$(1)/cache
 
 TB_SOURCES := dv/model/mz_model.c
@@ -136,7 +144,7 @@ coverage-%:
 	@echo "coverage: building the $* testbench in Verilator"
 	verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	  -j $(JOBS) -Mdir $(COVERAGE)/$*/obj --top-module $(call bench_top,$*) $(COVERAGE)/$*/scope.vlt \
-	  $(addprefix -f ,$(call bench_files,$*)) $(TB_SOURCES) > $(COVERAGE)/$*/build.log 2>&1 \
+	  $(addprefix -f ,$(call bench_files,$*)) $(TB_SOURCES) $(SOURCES_$*) > $(COVERAGE)/$*/build.log 2>&1 \
 	  || { tail -40 $(COVERAGE)/$*/build.log; exit 1; }
 	@$(TEST_LIST) $(call bench_tests,$*) \
 	  | xargs -P $(JOBS) -L 1 sh -c 'label=$$0.$$1; \

@@ -1,0 +1,141 @@
+// Back-to-back constants and imports
+
+localparam int unsigned B2B_CHIPS = 2;
+localparam string B2B_CASES = "dv/tests/cases/b2b";
+localparam string B2B_SHAPER = "dv/tests/cases/shaper_kaiser.mem";
+
+// Channel tables and time units (T / 196608, so one cycle is 4096 units)
+localparam int B2B_TABLE_ECHO = 0;
+localparam int B2B_TABLE_CHANNEL = 1;
+localparam int B2B_TABLE_NEXT = 2;
+localparam int B2B_TABLE_STEPS = 400 * 256;
+localparam longint B2B_UNITS_PER_SYMBOL = 196608;
+localparam longint B2B_UNITS_PER_THETA = 3;
+localparam int B2B_TABLE_SHIFT = 17;
+localparam int B2B_ADC_SHIFT = 5;
+localparam int B2B_NOISE_SD = 32;
+localparam real B2B_TABLE_ONE = 4194304.0;
+localparam int B2B_DAC_PERIOD = 12;
+localparam int B2B_ADC_PERIOD = 24;
+
+// Receive side formats
+localparam real B2B_SLICER_ONE = 32768.0;
+localparam real B2B_DFE_ONE = 2097152.0;
+localparam real B2B_FFE_ONE = 262144.0;
+localparam real B2B_MON_ONE = 1073741824.0;
+localparam int B2B_FFE_TAPS = 32;
+localparam int B2B_DFE_TAPS = 64;
+localparam int B2B_RX_FIFO_DEPTH = 16;
+localparam int B2B_TRACEBACK = 48;
+localparam int B2B_BEAT_ENTRY_SLOT = 45;
+localparam int B2B_MODEL_PAIRS = 4;
+
+// Registers of the receive units
+localparam int unsigned REG_RX_FFE_CTRL = 'h148;
+localparam int unsigned REG_RX_FFE_REF = 'h14C;
+localparam int unsigned REG_RX_DFE_CTRL = 'h150;
+localparam int unsigned REG_RX_TIMING = 'h154;
+localparam int unsigned REG_MON_CTRL = 'h180;
+localparam int unsigned REG_MON_PWR_E = 'h18C;
+localparam int unsigned REG_SEQ_GUARD = 'h1D4;
+localparam int unsigned B2B_SHP_BANK0 = 'h0A00;
+localparam int unsigned B2B_SHP_BANK1 = 'h0C00;
+
+// Channel
+import "DPI-C" function int mz_b2b_table_load(
+  input int    id,
+  input string path
+);
+import "DPI-C" function int mz_b2b_table_peak_before(
+  input int id,
+  input int step
+);
+import "DPI-C" function int mz_b2b_table_symbol_peak(input int id);
+import "DPI-C" function void mz_b2b_channel_reset();
+import "DPI-C" function void mz_b2b_dac(
+  input int     chip,
+  input int     pair,
+  input longint nominal_cycle,
+  input int     value
+);
+import "DPI-C" function longint mz_b2b_dac_gaps(
+  input int chip,
+  input int pair
+);
+import "DPI-C" function void mz_b2b_adc(
+  input  int     chip,
+  input  int     pair,
+  input  longint nominal_cycle,
+  input  longint offset,
+  input  int     with_next,
+  output longint echo,
+  output longint far,
+  output longint next
+);
+import "DPI-C" function int mz_b2b_channel_errors();
+
+// Floating-point equalizer
+import "DPI-C" function void mz_b2b_float_reset(
+  input int chip,
+  input int pair
+);
+import "DPI-C" function void mz_b2b_float_symbol(
+  input int chip,
+  input int pair,
+  input int residual0,
+  input int residual1,
+  input int ref_tap,
+  input int ref_value,
+  input int ffe_adapt,
+  input int ffe_mu_shift,
+  input int dfe_adapt,
+  input int dfe_mu_shift,
+  input int data_mode,
+  input int bits
+);
+import "DPI-C" function real mz_b2b_float_y(
+  input int chip,
+  input int pair
+);
+import "DPI-C" function real mz_b2b_float_e(
+  input int chip,
+  input int pair
+);
+import "DPI-C" function real mz_b2b_float_dfe(
+  input int chip,
+  input int pair,
+  input int tap
+);
+
+// Trellis decoder of the fixed-point model
+import "DPI-C" function void mz_model_vit_reset(input int pair);
+import "DPI-C" function void mz_model_vit_symbol(
+  input  int pair,
+  input  int y,
+  input  int bits,
+  input  int first,
+  input  int far_master,
+  output int beat_valid,
+  output int beat,
+  output int beat_bits,
+  output int growth
+);
+
+function automatic real b2b_db(real ratio);
+  if (ratio <= 0.0) return -999.0;
+  return 10.0 * $log10(ratio);
+endfunction
+
+function automatic string b2b_state_name(int state);
+  case (state)
+    ST_IDLE: return "IDLE";
+    ST_SILENCE: return "SILENCE";
+    ST_ECHO_TRAIN: return "ECHO_TRAIN";
+    ST_FAR_TRAIN: return "FAR_TRAIN";
+    ST_DUPLEX_TRAIN: return "DUPLEX_TRAIN";
+    ST_DFE_EXPORT: return "DFE_EXPORT";
+    ST_SWITCHOVER: return "SWITCHOVER";
+    ST_DATA: return "DATA";
+    default: return "FAIL";
+  endcase
+endfunction

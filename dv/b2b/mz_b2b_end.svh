@@ -1,0 +1,331 @@
+// One pair at one chip: schedule, receive observations and measurements
+
+typedef struct {
+  int data;
+  int bits;
+} b2b_beat_t;
+
+typedef struct {
+  longint unsigned frame;
+  b2b_beat_t beat;
+} b2b_entry_t;
+
+class mz_b2b_end;
+  int chip;
+  int pair;
+  string label;
+
+  // State in force, and a change committed for a later frame
+  int state = ST_IDLE;
+  longint unsigned state_since;
+  int pending_state = -1;
+  longint unsigned pending_frame;
+
+  // Receive settings as programmed
+  int gain = RX_GAIN_RESET;
+  int ref_tap = 10;
+  int ref_value = 'h040000;
+  int ffe_mu = 10;
+  int dfe_mu = 10;
+  int ffe_start = 4096;
+  int guard = 1024;
+  int mon_shift = 10;
+  int rx_bits = 6;
+  bit with_next;
+  longint tau;
+  int noise_seed;
+
+  // Derived schedule of the symbol in progress
+  bit ffe_on;
+  bit data_mode;
+  longint unsigned data_frame;
+  longint unsigned rx_symbols;
+  int model_pair = -1;
+
+  // ADC FIFO reference, components of every sample written
+  longint unsigned adc_written;
+  bit adc_started;
+  longint fifo_echo[$];
+  longint fifo_other[$];
+  longint drained_echo[$];
+  longint drained_other[$];
+
+  // Observations of the frame in progress
+  bit residual_seen[2];
+  int residual[2];
+  bit dec_seen;
+  int dec_y;
+  int dec_a;
+  int dec_e;
+  longint unsigned missing_residual;
+  longint unsigned missing_dec;
+  longint unsigned extra_dec;
+
+  // Measurement windows
+  bit mse_on;
+  real mse_design;
+  real mse_float;
+  longint unsigned mse_symbols;
+  real mon_float;
+  bit erle_on;
+  real erle_echo;
+  real erle_rest;
+  longint unsigned erle_samples;
+  bit power_on;
+  real power_sum;
+  longint unsigned power_symbols;
+  real power_windows[$];
+  int power_window = 500;
+  bit phase_on;
+  int phases[$];
+
+  // Payload: beats sent by this end, received, and expected from the decoder
+  b2b_beat_t tx_beats[$];
+  bit tx_window;
+  bit tx_taken;
+  int tx_window_bits;
+  b2b_beat_t rx_beats[$];
+  b2b_entry_t decoded[$];
+  b2b_beat_t expected[$];
+  int fifo_level;
+  longint unsigned drops;
+  longint unsigned beat_errors;
+  longint unsigned beats_compared;
+
+  function new(int chip, int pair);
+    this.chip = chip;
+    this.pair = pair;
+    label = $sformatf("%s pair %0d", chip == 0 ? "master" : "slave", pair);
+  endfunction
+
+  function void global_reset();
+    state = ST_IDLE;
+    pending_state = -1;
+    ffe_on = 0;
+    data_mode = 0;
+    adc_written = 0;
+    adc_started = 0;
+    fifo_echo.delete();
+    fifo_other.delete();
+    drained_echo.delete();
+    drained_other.delete();
+    residual_seen = '{0, 0};
+    dec_seen = 0;
+    tx_window = 0;
+    tx_taken = 0;
+    fifo_level = 0;
+    mz_b2b_float_reset(chip, pair);
+    if (model_pair >= 0) mz_model_vit_reset(model_pair);
+  endfunction
+
+  function bit training_state(int s);
+    return s == ST_ECHO_TRAIN || s == ST_FAR_TRAIN || s == ST_DUPLEX_TRAIN;
+  endfunction
+
+  function bit receiving(int s);
+    return s >= ST_ECHO_TRAIN && s <= ST_DATA;
+  endfunction
+
+  // Adaptation flags of symbol n, from the receiver and startup specifications
+  function bit in_guard(longint unsigned n);
+    return training_state(state) && n - state_since < longint'(guard);
+  endfunction
+
+  function bit ffe_adapts(longint unsigned n);
+    return ffe_on && state >= ST_FAR_TRAIN && state <= ST_DATA && !in_guard(n);
+  endfunction
+
+  function bit dfe_adapts(longint unsigned n);
+    return (state == ST_FAR_TRAIN || state == ST_DUPLEX_TRAIN) && !in_guard(n) && !data_mode;
+  endfunction
+
+  // Frame boundary: the state of frame n + 1
+  function void boundary(longint unsigned next_frame);
+    if (pending_state >= 0 && pending_frame == next_frame) begin
+      state = pending_state;
+      state_since = next_frame;
+      pending_state = -1;
+      tb_info($sformatf("%s: %s from frame %0d", label, b2b_state_name(state), next_frame));
+    end
+    if (state == ST_IDLE || state == ST_SILENCE || state == ST_FAIL) ffe_on = 0;
+    if (state == ST_FAR_TRAIN && next_frame - state_since == longint'(ffe_start)) begin
+      ffe_on = 1;
+      tb_info($sformatf("%s: equalizer starts at frame %0d", label, next_frame));
+    end
+    if (state == ST_DATA && !data_mode) begin
+      data_mode  = 1;
+      data_frame = next_frame;
+      rx_symbols = 0;
+    end else if (state != ST_DATA && data_mode) begin
+      data_mode = 0;
+      if (model_pair >= 0) mz_model_vit_reset(model_pair);
+    end
+    if (!adc_started && adc_written >= 4) adc_started = 1;
+  endfunction
+
+  // Every ADC sample written, with the parts the channel formed it from
+  function void adc_write(longint echo, longint other);
+    adc_written++;
+    fifo_echo.push_back(echo);
+    fifo_other.push_back(other);
+  endfunction
+
+  function void adc_drain(bit newer);
+    longint echo = 0;
+    longint other = 0;
+    if (fifo_echo.size() != 0) begin
+      echo  = fifo_echo.pop_front();
+      other = fifo_other.pop_front();
+    end
+    if (newer) begin
+      drained_echo.push_back(echo);
+      drained_other.push_back(other);
+    end
+  endfunction
+
+  // residual_0 against the echo and the rest of its sample, both in dg units
+  function void residual0(int value);
+    real scale = real'(gain) / 1024.0 / real'(longint'(1) << (B2B_TABLE_SHIFT + B2B_ADC_SHIFT));
+    real echo;
+    real rest;
+    if (drained_echo.size() == 0) return;
+    echo = real'(drained_echo.pop_front()) * scale;
+    rest = real'(value) - real'(drained_other.pop_front()) * scale;
+    if (erle_on) begin
+      erle_echo += echo * echo;
+      erle_rest += rest * rest;
+      erle_samples++;
+    end
+  endfunction
+
+  function void observe(rx_residual_t res, tcs_dec_t dec);
+    if (res.valid === 1'b1) begin
+      residual_seen[res.phase] = 1;
+      residual[res.phase] = int'(res.residual);
+      if (res.phase == 1'b0) residual0(int'(res.residual));
+    end
+    if (dec.valid === 1'b1) begin
+      if (dec_seen) extra_dec++;
+      dec_seen = 1;
+      dec_y = int'(dec.y);
+      dec_a = int'(dec.a);
+      dec_e = int'(dec.e);
+    end
+  endfunction
+
+  // Slot 47 of frame n: the float model, the decoder and the measurements
+  function void end_of_frame(longint unsigned n, int phase_word);
+    real e_design;
+    real e_float;
+    int  beat_valid;
+    int  beat;
+    int  beat_bits;
+    int  growth;
+
+    if (receiving(state) && adc_started) begin
+      if (!residual_seen[0] || !residual_seen[1]) missing_residual++;
+      if (!dec_seen) missing_dec++;
+      mz_b2b_float_symbol(chip, pair, residual[0], residual[1], ref_tap, ref_value, int'(ffe_adapts(
+                          n)), ffe_mu, int'(dfe_adapts(n)), dfe_mu, int'(data_mode), rx_bits);
+      e_design = real'(dec_e) / B2B_SLICER_ONE;
+      e_float  = mz_b2b_float_e(chip, pair);
+      mon_float += (e_float * e_float - mon_float) / real'(1 << mon_shift);
+      if (mse_on) begin
+        mse_design += e_design * e_design;
+        mse_float += e_float * e_float;
+        mse_symbols++;
+      end
+      if (power_on) begin
+        power_sum += (real'(dec_y) / B2B_SLICER_ONE) ** 2;
+        power_symbols++;
+        if (power_symbols % power_window == 0) begin
+          power_windows.push_back(power_sum / power_window);
+          power_sum = 0.0;
+        end
+      end
+    end
+    if (phase_on) phases.push_back(phase_word);
+
+    // Decoder of the model on the observed slicer input
+    if (data_mode && model_pair >= 0) begin
+      mz_model_vit_symbol(model_pair, dec_y, rx_bits, int'(rx_symbols == 0), int'(chip == 1),
+                          beat_valid, beat, beat_bits, growth);
+      if (beat_valid != 0) decoded.push_back('{n + 1, '{beat, beat_bits}});
+    end
+    if (data_mode) rx_symbols++;
+
+    residual_seen = '{0, 0};
+    dec_seen = 0;
+  endfunction
+
+  // Decoded beats enter the receive FIFO at the edge that ends slot 45
+  function void beat_entry(longint unsigned frame, bit popped);
+    int level = fifo_level - int'(popped);
+    while (decoded.size() != 0 && decoded[0].frame == frame) begin
+      b2b_entry_t entry = decoded.pop_front();
+      if (level >= B2B_RX_FIFO_DEPTH) begin
+        drops++;
+      end else begin
+        expected.push_back(entry.beat);
+        level++;
+        fifo_level++;
+      end
+    end
+  endfunction
+
+  function void beat_out(int data, int bits);
+    b2b_beat_t beat = '{data, bits};
+    rx_beats.push_back(beat);
+    fifo_level--;
+    if (model_pair < 0) return;
+    beats_compared++;
+    if (expected.size() == 0) begin
+      beat_errors++;
+      tb_error($sformatf("%s: receive beat 0x%02h (%0d bits) with none expected", label, data, bits
+               ));
+      return;
+    end
+    if (expected[0].data != data || expected[0].bits != bits) begin
+      beat_errors++;
+      tb_error($sformatf(
+               "%s: receive beat %0d is 0x%02h with %0d bits, the decoder gives 0x%02h with %0d",
+               label,
+               rx_beats.size() - 1,
+               data,
+               bits,
+               expected[0].data,
+               expected[0].bits
+               ));
+    end
+    void'(expected.pop_front());
+  endfunction
+
+  function void start_mse();
+    mse_on = 1;
+    mse_design = 0.0;
+    mse_float = 0.0;
+    mse_symbols = 0;
+  endfunction
+
+  function void start_erle();
+    erle_on = 1;
+    erle_echo = 0.0;
+    erle_rest = 0.0;
+    erle_samples = 0;
+  endfunction
+
+  function real erle_db();
+    if (erle_samples == 0 || erle_rest <= 0.0) return -999.0;
+    return b2b_db(erle_echo / erle_rest);
+  endfunction
+
+  function real mse_design_db();
+    if (mse_symbols == 0) return 999.0;
+    return b2b_db(mse_design / mse_symbols);
+  endfunction
+
+  function real mse_float_db();
+    if (mse_symbols == 0) return 999.0;
+    return b2b_db(mse_float / mse_symbols);
+  endfunction
+endclass

@@ -1,0 +1,13 @@
+// Back-to-back testbench classes
+package mz_b2b_pkg;
+  timeunit 1ps; timeprecision 1ps;
+
+  import mz_pkg::*;
+  import mz_tb_pkg::*;
+
+  `include "mz_b2b_defs.svh"
+  `include "mz_b2b_end.svh"
+  `include "mz_b2b_env.svh"
+  `include "mz_b2b_test.svh"
+  `include "mz_b2b_tests.svh"
+endpackage
