@@ -24,25 +24,30 @@ not exist yet.
      - The slicer input is y(n) = z(n) minus the feedback sum, and the error
        e(n) = y(n) minus a(n) drives the equalizer, the feedback equalizer,
        the timing loop and the MSE monitor.
-     - Planned: loop with a large first postcursor, b_1 converges to the
-       channel's value and the MSE monitor matches the model
+     - b2b_postcursor: postcursor loop back to back, b_1 and the MSE
+       monitor against the floating-point model. Fails until the equalizer
+       and decision unit are built.
    * - An adaptive T/2 equalizer rebuilds its target at any sampling phase, so
        the timing detector has no stable point and the phase word drifts.
      - serious
      - The reference tap is fixed and never adapted, the equalizer starts only
        after a programmed count into FAR_TRAIN, and the detector works on
        y(n).
-     - Planned: floating-point run showing the phase settles on every test
-       loop, and bounded phase wander in the long data-mode runs
+     - b2b_data_short, b2b_data_medium and b2b_data_long: phase word
+       wander over 3,000 DATA symbols on each test loop. Fails until the
+       timing loop is built. Planned: floating-point run showing the phase
+       settles on every test loop
    * - Both ends send the same training sequence, offset by less than the
        canceller span, so in DUPLEX_TRAIN the canceller learns and removes the
        far-end signal.
      - serious
      - Master and slave use different polynomials for training and for the
        DATA scrambler.
-     - tx_training_export for each role's training sequence. Planned:
-       back-to-back DUPLEX_TRAIN with loop delays inside the span, ERLE and
-       MSE against the model
+     - tx_training_export for each role's training sequence.
+       b2b_duplex_short, b2b_duplex_medium and b2b_duplex_long: DUPLEX_TRAIN
+       back to back with loop delays inside the span, ERLE against the final
+       echo training, MSE against the floating-point model and the slicer
+       power held. Fails until the equalizer and decision unit are built.
    * - Ends on separate references drift apart at ppm rates, the echo seen at
        a moving phase outruns the tracking canceller, and the ADC FIFO margin
        runs out.
@@ -134,8 +139,10 @@ not exist yet.
        ECHO_TRAIN from the residual. The echo canceller and step control
        implement both sources. The equalizer and slicer that feed the
        decision source are not built.
-     - Planned: DUPLEX_TRAIN and DATA runs, bit-exact, with ERLE and MSE
-       against the floating-point model
+     - b2b_duplex_* and b2b_data_*: DUPLEX_TRAIN and DATA back to back,
+       ERLE and MSE against the floating-point model. Fails until the
+       equalizer and decision unit are built. Planned: the same runs
+       bit-exact against the fixed-point model
    * - Resetting the pair that disciplines a slave chip's PLL took the other
        pairs down.
      - serious

@@ -61,6 +61,31 @@ Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make
                                                               written.
 ================================== ========================= ===================================
 
+Tests that fail
+---------------
+
+The back-to-back tests are listed in ``dv/tests/known_failures.list``. They
+fail on the present design because the receive units are shells, and each
+is expected to pass once its units are built.
+
+========================= ==========================================================
+Test                      Stimulus, expected and seen
+========================= ==========================================================
+``b2b_data_short``,       Bring-up to DATA at 3 bits with NEXT. Expected slicer
+``b2b_data_medium``,      pulses in every frame, receive beats and a moving phase
+``b2b_data_long``         word. Seen: the FFE, DFE and timing registers and the DFE
+                          window answer with PSLVERR, no ``tcs_rx_dec`` pulse, no
+                          receive beat, ``pll_phase_o`` stays zero.
+``b2b_postcursor``        Postcursor loop to DFE_EXPORT. Expected b_1 near the float
+                          model's. Seen: the DFE window and ``MON_PWR_E`` answer
+                          with PSLVERR.
+``b2b_duplex_short``,     Full-duplex training. Expected slicer pulses and the
+``b2b_duplex_medium``,    far-end power at the slicer. Seen: no ``tcs_rx_dec``
+``b2b_duplex_long``       pulse, so the MSE and power checks fail.
+``b2b_rx_backpressure``   Sink held for 12 and 40 symbols in DATA. Expected beats
+                          from the decoder and overruns. Seen: no receive beat.
+========================= ==========================================================
+
 Weaknesses found
 ----------------
 
@@ -86,3 +111,31 @@ Weaknesses found
   canceller's miter failed as it should.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
+- The back-to-back float model takes the residuals that the design forms, so
+  a fault of the front end or echo canceller that the top-level testbench
+  finds is not found by the back-to-back tests. They compare no
+  fixed-point value of the equalizer or decision unit, because the
+  fixed-point receiver model is not yet available.
+- The full-duplex ERLE is checked against the ERLE of the final echo
+  training, not against a model, and the echo training is shortened to
+  6,000 symbols, below the 30,000 of the ERLE target.
+- The fixed-point model holds four pairs, so the model's trellis decoder
+  checks the receive beats of pairs 0 and 1 of each chip. Pairs 2 and 3 are
+  checked against the far end's payload only.
+- The specification gives no figure for phase wander. The data tests use a
+  limit of 4,096 (1/16 symbol) peak to peak over 3,000 DATA symbols.
+- b_1 of the postcursor loop is compared with the float model, not with the
+  channel's first postcursor (about 0.6). In a run of the float model alone
+  on the tables, the T/2 equalizer took part of the postcursor and b_1 ended
+  between 0.2 and 0.35.
+- The data tests enter DATA on both chips at one boundary with the
+  precoders loaded through the staging bank, without SWITCHOVER and the
+  export handshake, and the receive sink never takes a beat in slot 45.
+- In runs of the float model alone on the tables, with the bring-up's steps,
+  NEXT, one fixed sampling phase and 8,000 training symbols, the 2-PAM
+  slicer MSE reached about -38 dB on the short loop, -23 dB on the medium
+  loop and -11 dB on the long loop. Without NEXT the long loop stayed near
+  -11 dB, so its limit is the equalizer's convergence as well. The medium
+  and long loops are then too weak for error-free 16-PAM, so their
+  data tests can fail on the payload check even with a correct design. The
+  NEXT tables of the long loop are only 19 to 23 dB below its channel.

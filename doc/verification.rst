@@ -317,7 +317,9 @@ listed in the known issues until it runs.
 Case                                    Test
 ======================================= ===========================================================
 Decision-directed echo adaptation       DUPLEX_TRAIN and DATA back to back, bit-exact, ERLE and
-                                        slicer MSE against the floating-point model
+                                        slicer MSE against the floating-point model. The
+                                        ``b2b_duplex_*`` and ``b2b_data_*`` tests cover all but
+                                        the bit-exact part.
 Far end left in DATA after a reset      Back to back, one end's pair reset in DATA, loss of signal
                                         detected at the other end, both ends back in DATA
 Receive payload bit count               Rate change under traffic with every decoded beat and its
@@ -326,8 +328,9 @@ Export handshake with lost frames       Each export frame and each marker droppe
                                         directions and every order of arrival
 Snapshot read right after the request   Echo, FFE and DFE reads in the slots after ``SNAP_REQ``
 Large first postcursor                  Feedback tap b_1 converges to the channel's value and the
-                                        MSE monitor matches the model
+                                        MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
+                                        (``b2b_data_*``)
 Full startup                            IDLE to DATA on four pairs, every state change against the
                                         model, and 40,000 symbols at 128-PAM with every loop adapting
 ======================================= ===========================================================
@@ -357,6 +360,133 @@ Single windows after convergence still range from about 53 to 60 dB. The
 limit is the saturation of the DAC samples, because the test shaper
 overshoots full scale on 2-PAM training (test loop specification), not the
 step size or the noise.
+
+Back-to-back testbench
+----------------------
+
+The back-to-back testbench (``mz_b2b_tb``, ``dv/b2b/``) connects two
+instances of ``mz_top`` on one clock through the loop channel of the test
+loop specification. The first instance is the master chip and the second is
+set to slave through ``CHIP_CTRL.ROLE``. Each chip has its own APB master,
+converter strobe drivers and payload source and sink, which are the classes
+of the top-level testbench. Both chips are reset together, so both frame
+timers show the same slot.
+
+Channel
+~~~~~~~
+
+The channel is written in C (``dv/b2b/mz_b2b_channel.c``) and called over
+DPI. It keeps every DAC sample of every pair, taken from ``dac_data_o`` in
+the cycle after each DAC strobe, with the nominal cycle of that strobe. Each
+ADC sample of a pair is formed when its strobe is driven, at the strobe's
+nominal cycle plus the pair's offset tau_p plus three units of T/196608 per
+step of ``pll_phase_o``, read in that cycle. It sums the pair's own DAC
+samples through the echo table, the far end's samples on the same pair
+through the channel table and, where a test adds NEXT, the three sibling
+pairs' samples through their NEXT tables. Each product takes the table step
+nearest its instant, with ties rounded up. The testbench then adds the noise
+and rounds and saturates the sample as the test loop specification gives.
+Strobe jitter moves neither instant. tau_p is drawn from the seed, below half
+a symbol.
+
+The tables are the T/256 tables in ``dv/tests/cases/b2b``, written by
+``make loops`` (``dv/loops/mz_loops.py --b2b``). The NEXT table of pair q
+into pair p uses the generator seeded with p and q, which draws the 64
+coupling points first and their signs next. The postcursor loop is the short
+loop's channel plus half of it one symbol later, so its first postcursor is
+about 0.6 of the cursor.
+
+The channel also returns the echo part and the rest of each sample
+separately. The testbench follows the ADC FIFO order from the strobes, so
+each phase-0 residual is paired with its sample. The full-duplex ERLE is the
+ratio of the echo part, scaled by ``RX_GAIN``, to the residual less the rest.
+
+Reference
+~~~~~~~~~
+
+A floating-point equalizer (``dv/b2b/mz_b2b_float.c``) follows the
+receiver specification: a 32-tap T/2 equalizer with the fixed reference tap,
+a 64-tap feedback equalizer on 2-PAM decisions, the modulo slicer in data
+mode, and both LMS updates with the programmed shifts. Its inputs are the
+residuals seen at ``rx_nlms_residual``, and the testbench gives it the
+adaptation flags of every symbol from the states it committed, the segment
+guard and the equalizer start count. Because the far end's precoder is the
+design's, the model needs no precoder of its own.
+
+The slicer input y(n) seen at ``tcs_rx_dec`` in data mode also goes to the
+trellis decoder of the fixed-point model. Its beats enter a reference of the
+16-beat receive FIFO at slot 45 of the frame after the call, and every beat
+that leaves ``rx_payload_data_o`` is compared, with its bit count, against
+that reference. The sink never takes a beat in slot 45, so that the
+reference does not have to choose between a pop and an entry in one cycle.
+The fixed-point model holds four pairs, so the decoder check covers pairs 0
+and 1 of each chip. Every pair's received beats are also compared with the
+far end's accepted transmit beats, at the one offset that lines them up.
+
+Bring-up
+~~~~~~~~
+
+The sequencer is not used. Every test sets the states through
+``MODE.MANUAL`` and commits both chips in the same frame, in the order of
+the startup specification: SILENCE, then master ECHO_TRAIN with the slave
+in FAR_TRAIN, then the reverse, then master ECHO_TRAIN again, then both in
+DUPLEX_TRAIN. The data tests then commit DFE_EXPORT, read each end's
+feedback taps through the DFE window, write them rounded to the far end's
+precoder staging bank with ``PRE_LOAD``, and commit DATA on both chips at
+one boundary. SWITCHOVER and the export handshake are not used.
+
+Every chip gets the test shaper in both banks, the step settings of the
+loop tests with gear lengths of 1,536 symbols, ``SEQ_GUARD`` 64,
+``RX_FFE_CTRL.START`` 256, ``RX_DFE_CTRL.MU_SHIFT`` 8,
+``RX_FFE_CTRL.MU_SHIFT`` 6 on the short loop and 2 on the others, and 3 bits
+per symbol. The reference tap holds 0.8 divided by ``RX_GAIN`` and by the
+peak symbol response of the channel table. The segments are shortened to
+1,000, 6,000, 6,000 and 3,000 symbols (``+SEG2`` to ``+SEG5`` change them),
+and the data tests measure 3,000 DATA symbols after 500
+(``+DATA_SYMBOLS``). ``+ERROR_LIMIT`` raises the error limit of 50.
+
+Tests
+~~~~~
+
+========================= =============================================================
+Test                      What it checks
+========================= =============================================================
+``b2b_data_short``        Data mode on the short loop with NEXT, four pairs each way.
+                          Slicer MSE within 0.5 dB of the float model over 3,000
+                          symbols, every received beat equal to the model decoder's
+                          beat and to the far end's payload, no overrun. The phase
+                          word moves and wanders at most 4,096 (1/16 symbol) peak to
+                          peak over the data run.
+``b2b_data_medium``       As ``b2b_data_short`` on the medium loop
+``b2b_data_long``         As ``b2b_data_short`` on the long loop
+``b2b_postcursor``        Postcursor loop with NEXT. Slicer MSE within 0.5 dB of the
+                          float model over the last 1,000 DUPLEX_TRAIN symbols, b_1
+                          read in DFE_EXPORT within 0.02 of the float model's, and
+                          ``MON_PWR_E`` within 0.5 dB of the model's leaky average
+                          with the same shift.
+``b2b_duplex_short``      Full-duplex training without NEXT. ERLE and slicer MSE over
+                          the last 2,000 DUPLEX_TRAIN symbols, ERLE not more than
+                          1 dB below that of the last 2,000 symbols of the final echo
+                          training, MSE within 0.5 dB of the float model, and the
+                          slicer input power in every 500-symbol window of
+                          DUPLEX_TRAIN at least half that of the first window.
+``b2b_duplex_medium``     As ``b2b_duplex_short`` on the medium loop
+``b2b_duplex_long``       As ``b2b_duplex_short`` on the long loop
+``b2b_rx_backpressure``   Data mode on the short loop. The sink is held for 12 symbols,
+                          with no beat lost, then for 40 symbols, past the FIFO depth.
+                          Every beat and its bit count against the FIFO reference,
+                          ``CNT_RX_OVERRUN`` equal to the beats the reference drops,
+                          and ``IRQ_STATUS.RX_OVERRUN`` set.
+========================= =============================================================
+
+The tests are listed in ``dv/b2b/tests.list`` and run in ``make test`` like
+every other testbench. A full run is about 20,000 frames. A run of
+``b2b_data_short`` stopped at the error limit after 16,120 frames took
+107 s on one core, so a full run takes a little under three minutes. To run one by hand, use the simulator script of
+``tools/`` with the file lists ``rtl/mz_rtl.f``, ``rtl/mz_sim_models.f``,
+``rtl/mz_checkers.f`` and ``dv/b2b/tb.f``, the C sources
+``dv/model/mz_model.c``, ``dv/b2b/mz_b2b_channel.c`` and
+``dv/b2b/mz_b2b_float.c``, and the top ``mz_b2b_tb``.
 
 Running the tests
 -----------------

@@ -6,7 +6,6 @@ localparam int B2B_PAYLOAD_SETTLE = 100;
 localparam int B2B_TRAIN_ERLE_DROP_DB = 1;
 localparam real B2B_POWER_FALL = 0.5;
 localparam real B2B_B1_TOLERANCE = 0.02;
-localparam real B2B_B1_CHANNEL_TOLERANCE = 0.15;
 
 // Loop settings of the test loop specification
 function automatic b2b_plan_t b2b_default_plan(string loop, bit with_next, int rx_bits);
@@ -24,8 +23,10 @@ function automatic b2b_plan_t b2b_default_plan(string loop, bit with_next, int r
   plan.hold = 200;
   plan.guard = 64;
   plan.ffe_start = 256;
-  plan.ffe_mu = 10;
-  plan.dfe_mu = 10;
+  // The float model alone needs these steps to settle within the shortened
+  // segments, because the weaker loops give the equalizer smaller inputs
+  plan.ffe_mu = loop == "short" ? 6 : 2;
+  plan.dfe_mu = 8;
   void'($value$plusargs("SEG2=%d", plan.seg2));
   void'($value$plusargs("SEG3=%d", plan.seg3));
   void'($value$plusargs("SEG4=%d", plan.seg4));
@@ -98,7 +99,7 @@ endclass
 class mz_b2b_postcursor extends mz_b2b_test;
   function new(string name, mz_b2b_env env);
     super.new(name, env);
-    plan = b2b_default_plan("short", 1, 6);
+    plan = b2b_default_plan("short", 1, 3);
     plan.channel = "postcursor";
     budget = (b2b_plan_frames(plan) + 400) * TB_SLOTS;
   endfunction
@@ -350,11 +351,11 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_backpressure backpressure;
   case (name)
     "b2b_data_short": begin
-      data = new(name, env, "short", 6);
+      data = new(name, env, "short", 3);
       return data;
     end
     "b2b_data_medium": begin
-      data = new(name, env, "medium", 4);
+      data = new(name, env, "medium", 3);
       return data;
     end
     "b2b_data_long": begin

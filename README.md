@@ -61,6 +61,10 @@ What is built and tested:
 - Trellis decoder (branch metrics, modular path metrics, 48-symbol
   traceback, descrambler), tested on its own and not yet part of the top
   level.
+- Back-to-back testbench: two chips through the test loops' echo, channel
+  and NEXT responses with the sampling phase applied, a floating-point
+  equalizer and the model's trellis decoder as reference. Its tests wait
+  for the receive units and are listed as known failures.
 
 The equalizer, timing loop, decision unit, sequencer, snapshots and monitors
 are specified but not built, so pair states are set through `MODE.MANUAL`.
