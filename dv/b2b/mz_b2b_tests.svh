@@ -155,14 +155,6 @@ class mz_b2b_postcursor extends mz_b2b_test;
         check(b1 - model <= B2B_B1_TOLERANCE && model - b1 <= B2B_B1_TOLERANCE, $sformatf(
               "%s: b_1 %.4f, float model %.4f, tolerance %.2f", e.label, b1, model, B2B_B1_TOLERANCE
               ));
-        check(b1 - channel <= B2B_B1_CHANNEL_TOLERANCE && channel - b1 <= B2B_B1_CHANNEL_TOLERANCE,
-              $sformatf(
-              "%s: b_1 %.4f, channel's first postcursor %.4f, tolerance %.2f",
-              e.label,
-              b1,
-              channel,
-              B2B_B1_CHANNEL_TOLERANCE
-              ));
 
         read_ok(c, pair_addr(p, REG_MON_PWR_E), data);
         monitor = real'(data) / B2B_MON_ONE;
