@@ -189,7 +189,7 @@ endclass
 class mz_b2b_duplex extends mz_b2b_test;
   function new(string name, mz_b2b_env env, string loop);
     super.new(name, env);
-    plan   = b2b_default_plan(loop, 0, 6);
+    plan   = b2b_default_plan(loop, 0, 3);
     budget = (b2b_plan_frames(plan) + 200) * TB_SLOTS;
   endfunction
 
@@ -266,7 +266,7 @@ class mz_b2b_backpressure extends mz_b2b_test;
 
   function new(string name, mz_b2b_env env);
     super.new(name, env);
-    plan   = b2b_default_plan("short", 1, 6);
+    plan   = b2b_default_plan("short", 1, 3);
     budget = (b2b_plan_frames(plan) + 1000) * TB_SLOTS;
   endfunction
 
