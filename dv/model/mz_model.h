@@ -256,6 +256,141 @@ int mz_model_vit_metric(int pair, int state);
 int mz_model_vit_best(int pair);
 void mz_model_vit_ties(int pair, int *acs_ties, int *best_ties);
 
+/*
+ * Equalizer, timing loop and decision unit of the receiver.
+ *
+ * Call order. With mz_model_rxd_enable set for a pair, every
+ * mz_model_rx_symbol call for symbol n is followed by one
+ * mz_model_rxd_symbol call for n, before the transmit call for n + 1. The
+ * receive call then ignores its e argument and forms neither the
+ * decision-source deltas nor xf_0(n) and xf_1(n). The decision call does
+ * both with e(n) of its own slicer, so pass n + 1 updates the echo
+ * coefficients with e(n) as the echo canceller specification gives it. The
+ * decision call takes the state, guard and residuals of symbol n from the
+ * receive call. Without the enable, both calls behave as before and the
+ * decision call is refused. The enable keeps through mz_model_pair_reset and
+ * is cleared by mz_model_init.
+ *
+ * Inputs of mz_model_rxd_symbol, all of frame n:
+ *   ffe_on     SEQ_STATUS.FFE_ON for symbol n (the equalizer is started)
+ *   snap_ffe   1 if a snapshot of the equalizer is in force in frame n,
+ *              which holds the equalizer update with e(n - 1)
+ *   snap_dfe   the same for the feedback equalizer
+ *   rx_bits    RATE.RX_BITS in force for symbol n (3 to 6), used only for
+ *              a receive DATA symbol
+ * Outputs of symbol n:
+ *   z, y, a    z(n), y(n) and a(n), Q4.15
+ *   e          e(n), Q0.15
+ *   xf0, xf1   xf_0(n) and xf_1(n)
+ *   theta      Theta(n), bit pattern of the unsigned 32-bit value; bits 31:16
+ *              are pll_phase_o from slot 45 of frame n
+ *   integ      I(n)
+ *   rx_data    1 if symbol n is a receive DATA symbol (data mode)
+ * The update with e(n - 1) of both equalizers is applied at the start of
+ * the call for n, so the taps read after the call for n are those that form
+ * z(n) and y(n), which a window read in slots 11 to 47 of frame n returns.
+ */
+void mz_model_rxd_enable(int pair, int enable);
+void mz_model_rxd_symbol(int pair, int ffe_on, int snap_ffe, int snap_dfe,
+                         int rx_bits, int *z, int *y, int *a, int *e,
+                         int *xf0, int *xf1, int *theta, int *integ,
+                         int *rx_data);
+
+/*
+ * Register values of the receiver, as in force, used from the next
+ * mz_model_rxd_symbol call. They keep through mz_model_pair_reset and take
+ * their reset values in mz_model_init.
+ *   ref_tap    RX_FFE_CTRL.REF_TAP, 0 to 31
+ *   ref_value  RX_FFE_REF.VALUE, 24 bits Q5.18
+ *   mu_shift   RX_FFE_CTRL.MU_SHIFT (2 to 24), RX_DFE_CTRL.MU_SHIFT (6 to 20)
+ *   kp, ki     RX_TIMING.KP and KI, 0 to 16
+ *   i_en       RX_TIMING.I_EN
+ * The far end's role is the opposite of the role set by mz_model_set_role.
+ */
+void mz_model_rxd_set_ffe(int pair, int ref_tap, int ref_value,
+                          int mu_shift);
+void mz_model_rxd_set_dfe(int pair, int mu_shift);
+void mz_model_rxd_set_timing(int pair, int kp, int ki, int i_en);
+
+/*
+ * Results of the last decision call beside the datapath values.
+ * mz_model_rxd_data_index gives the receive DATA symbol index of symbol n,
+ * or -1 outside data mode (RX_DATA_INDEX reads one more from the edge that
+ * ends slot 39, and zero outside data mode). Indices past 2^31 come back
+ * negative, as DPI carries them.
+ *
+ * mz_model_rxd_beat gives the beat that enters the receive FIFO at the edge
+ * that ends slot 45 of frame n, from the traceback of symbol n - 1 (symbol
+ * n - 48 decoded), with its bit count. None is given in a frame that is not
+ * in data mode, because leaving data mode discards it.
+ *
+ * mz_model_rxd_growth returns 1 for a receive DATA symbol and gives the
+ * best-metric growth of symbol n (event_o.growth_valid).
+ *
+ * mz_model_rxd_pre_wr returns 1 if symbol n completes a coefficient that
+ * the deframer writes into the precoder staging bank, with its tap (1 to
+ * 64) and value.
+ *
+ * mz_model_rxd_events gives the export-frame events of symbol n: bit 0 a
+ * good frame, bit 1 a bad frame, bit 2 the rate load (the first good frame,
+ * both copies of RATE.RX_BITS take FAR_BITS).
+ *
+ * mz_model_rxd_export_status gives EXPORT_STATUS after symbol n without
+ * ACK_SENT, which the transmitter sets: bit 0 HOLD_FAR, bit 1 FAR_ACK, bit 2
+ * FAR_MARKER, bit 4 LOCKED, bits 6:5 DEFRAMER, bits 10:8 FAR_BITS.
+ *
+ * mz_model_rxd_detector gives m(n) of the timing detector.
+ */
+int mz_model_rxd_data_index(int pair);
+int mz_model_rxd_beat(int pair, int *beat, int *bits);
+int mz_model_rxd_growth(int pair, int *growth);
+int mz_model_rxd_pre_wr(int pair, int *tap, int *value);
+int mz_model_rxd_events(int pair);
+int mz_model_rxd_export_status(int pair);
+int mz_model_rxd_detector(int pair);
+
+/*
+ * Coefficient windows of the equalizers after the last decision call.
+ * mz_model_rxd_ffe gives tap j (0 to 31) as the FFE window reads it, with
+ * RX_FFE_REF.VALUE at the reference tap, and mz_model_rxd_dfe tap k (1 to
+ * 64). A write replaces the stored tap at once, so make it after the
+ * decision call for n for a window write that completes in slots 36 to 47
+ * of frame n; the update of frame n + 1 is then added to the written value.
+ * mz_model_rxd_export_tap gives sat16((b_k + 2^7) >> 8) of the present b_k,
+ * which is what the export bank takes at a boundary into DFE_EXPORT when
+ * read after the decision call of the frame before it.
+ */
+int mz_model_rxd_ffe(int pair, int tap);
+int mz_model_rxd_dfe(int pair, int tap);
+void mz_model_rxd_write_ffe(int pair, int tap, int value);
+void mz_model_rxd_write_dfe(int pair, int tap, int value);
+int mz_model_rxd_export_tap(int pair, int tap);
+
+/*
+ * Floating-point model of the same receive chain, in double precision, for
+ * the data-mode acceptance figure. It keeps its own state per pair and
+ * takes the same samples and the same register values as the fixed-point
+ * model (mz_model_float_config copies them from the fixed-point model's
+ * settings in force for the pair). mz_model_float_symbol takes symbol n:
+ *   state, d1, d0, adc_started, guard, ffe_on, rx_bits as above
+ *   x          x(n) of the pair's own transmitter
+ *   data_mode  1 if symbol n is a receive DATA symbol, as the fixed-point
+ *              model decides it (the float model has no deframer)
+ * and gives y(n) and e(n) in units of 1.0 (full scale). Its echo canceller
+ * uses the same normalized steps and gears, its equalizers the same mu
+ * shifts and reference tap, and its timing loop the same gains; the timing
+ * loop only reports Theta, because both models see the same samples.
+ * mz_model_float_mse gives the mean of e^2 over the data-mode symbols since
+ * the last mz_model_float_mse_clear, and their count.
+ */
+void mz_model_float_reset(int pair);
+void mz_model_float_config(int pair);
+void mz_model_float_symbol(int pair, int state, int d1, int d0,
+                           int adc_started, int x, int guard, int ffe_on,
+                           int rx_bits, int data_mode, double *y, double *e);
+void mz_model_float_mse_clear(int pair);
+double mz_model_float_mse(int pair, int *count);
+
 /* Calls refused so far for a bad argument (each also printed) */
 /* Saturated halves (0 to 2) of the last receive call's pass, both phases of that pass */
 int mz_model_ec_pass_half_sat(int pair);
