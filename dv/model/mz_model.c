@@ -196,6 +196,9 @@ unsigned mz_model_scramble_bit(uint32_t *scrambler, unsigned d, int role) {
    simulator */
 #include "mz_model_viterbi.c"
 
+/* Equalizer, timing loop and decision unit, and the floating-point model */
+#include "mz_model_rx.c"
+
 static void pair_clear(pair_model *p, int role) {
   memset(p, 0, sizeof(*p));
   p->role = role;
@@ -223,6 +226,7 @@ void mz_model_init(int num_pairs) {
   for (i = 0; i < MAX_PAIRS; i++) pair_clear(&pairs[i], ROLE_MASTER);
   echo_init();
   for (i = 0; i < MAX_PAIRS; i++) vit_clear(i);
+  rxd_init();
 }
 
 void mz_model_pair_reset(int pair) {
@@ -232,6 +236,7 @@ void mz_model_pair_reset(int pair) {
   pair_clear(p, p->role);
   echo_pair_clear(pair);
   vit_clear(pair);
+  rxd_clear(pair);
 }
 
 void mz_model_set_role(int pair, int role) {

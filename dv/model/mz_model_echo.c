@@ -87,6 +87,7 @@ typedef struct {
   int rx_gain;
   int dc_shift;
   int lanes;
+  int decision_model;
 } echo_config;
 
 /* Saturations of the last pass, by rail */
@@ -139,6 +140,7 @@ typedef struct {
   int pass_half_sat;
 
   /* Results of the last call */
+  int res_now[EC_PHASES];
   int xf_now[EC_PHASES];
   unsigned status;
   uint32_t prod_total;
@@ -269,6 +271,7 @@ static void echo_config_reset(echo_config *c) {
   c->rx_gain = 0x2000;
   c->dc_shift = 16;
   c->lanes = EC_LANES;
+  c->decision_model = 0;
 }
 
 static void echo_pair_clear(int pair) {
@@ -440,6 +443,20 @@ static int filtered_symbol(const echo_model *m, int q) {
       EC_XF_BITS);
 }
 
+/* Decision deltas and filtered symbols of symbol n, once e(n) is known */
+static void echo_decision(echo_model *m, int e) {
+  if (m->source == SOURCE_DECISION) {
+    m->delta[0] = mz_model_ec_delta(m->gain, e * (1 << ERR_SHIFT));
+    m->delta[1] = m->delta[0];
+  }
+
+  m->xf_now[0] = filtered_symbol(m, 0);
+  m->xf_now[1] = filtered_symbol(m, 1);
+  m->xf0_last = m->xf_now[0];
+  m->xf1_older = m->xf1_last;
+  m->xf1_last = m->xf_now[1];
+}
+
 void mz_model_rx_symbol(int pair, int state, int d1, int d0, int adc_started,
                         int e, int guard, int snap_ec, int *echo0,
                         int *echo1, int *res0, int *res1, int *dg0, int *dg1,
@@ -569,26 +586,16 @@ void mz_model_rx_symbol(int pair, int state, int d1, int d0, int adc_started,
   m->acc_sat_total += (uint32_t)half_sat;
   m->coef_sat_total += (uint32_t)coef_sats;
 
-  /* g(n) and the deltas of symbol n */
+  /* g(n) and the residual deltas of symbol n */
   m->gain = mz_model_nlms_gain((unsigned)mu, divisor);
   source = error_source(state);
   m->delta[0] = 0;
   m->delta[1] = 0;
   if (source == SOURCE_RESIDUAL) {
     m->delta[0] = mz_model_ec_delta(m->gain, r_0);
-  } else if (source == SOURCE_DECISION) {
-    m->delta[0] = mz_model_ec_delta(m->gain, e * (1 << ERR_SHIFT));
-    m->delta[1] = m->delta[0];
   }
   *g = (int)m->gain;
   *p = (int)m->power;
-
-  /* Filtered symbols of symbol n */
-  m->xf_now[0] = filtered_symbol(m, 0);
-  m->xf_now[1] = filtered_symbol(m, 1);
-  m->xf0_last = m->xf_now[0];
-  m->xf1_older = m->xf1_last;
-  m->xf1_last = m->xf_now[1];
 
   /* Keep what pass n + 1 needs of symbol n */
   m->echo1_next = *echo1;
@@ -596,6 +603,11 @@ void mz_model_rx_symbol(int pair, int state, int d1, int d0, int adc_started,
   m->guard = guard != 0;
   m->prev_state = state;
   m->mu_gear_used = mu_gear;
+  m->res_now[0] = r_0;
+  m->res_now[1] = r_1;
+
+  /* Leave e(n) and the filtered symbols to the decision model if it runs */
+  if (!c->decision_model) echo_decision(m, e);
 }
 
 static echo_model *echo_get(int pair, const char *caller) {
