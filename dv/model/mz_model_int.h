@@ -55,6 +55,13 @@ unsigned mz_model_vit_acs(const uint32_t *pm, const int *metric,
 /* State with the smallest of the 16 metrics, the lowest-numbered on a tie */
 int mz_model_vit_best_state(const uint32_t *pm);
 
+/* Tentative decision of the data-mode slicer for y (Q4.15) at b bits, the
+   nearest odd multiple of h = 2^(14 - b) */
+int mz_model_rx_tentative(int y, int bits);
+
+/* Timing detector m(n) from a(n - 1), y(n), a(n) and y(n - 1), all Q4.15 */
+int mz_model_rx_detector(int a_prev, int y, int a, int y_prev);
+
 /* Intermediate values of the NLMS reciprocal */
 typedef struct {
   int p;

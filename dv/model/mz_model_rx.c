@@ -238,15 +238,22 @@ static int rxd_tentative(int y, int bits) {
   return (int)(mz_model_asr64(y, shift) * two_h + two_h / 2);
 }
 
-static void rxd_timing(rxd_model *r, const rxd_config *c, int state, int guard,
-                       int y, int a) {
-  int64_t cross = (int64_t)r->a_last * y - (int64_t)a * r->y_last;
-  int64_t integ;
+int mz_model_rx_tentative(int y, int bits) { return rxd_tentative(y, bits); }
 
-  r->detector = (int)sat_signed(
+int mz_model_rx_detector(int a_prev, int y, int a, int y_prev) {
+  int64_t cross = (int64_t)a_prev * y - (int64_t)a * y_prev;
+
+  return (int)sat_signed(
       mz_model_asr64(cross + ((int64_t)1 << (RXD_DETECTOR_SHIFT - 1)),
                      RXD_DETECTOR_SHIFT),
       RXD_DETECTOR_BITS);
+}
+
+static void rxd_timing(rxd_model *r, const rxd_config *c, int state, int guard,
+                       int y, int a) {
+  int64_t integ;
+
+  r->detector = mz_model_rx_detector(r->a_last, y, a, r->y_last);
 
   if (rxd_state_clears_timing(state)) {
     r->theta = 0;

@@ -2047,7 +2047,562 @@ static void test_decoder(void) {
   check("metrics cleared", mz_model_vit_metric(0, 5), 0);
 }
 
+
+/* Receiver equalizer, timing loop and decision unit */
+
+#define RX_HALF 16384
+#define FFE_REF_ONE 0x040000
+#define SAMPLE_SCALE 16
+#define SYNC_WORD 0x1ACFFC1Du
+#define COEF_START 40
+#define CRC_END 1079
+
+typedef struct {
+  int z;
+  int y;
+  int a;
+  int e;
+  int xf0;
+  int xf1;
+  unsigned theta;
+  int integ;
+  int rx_data;
+} rxd_out;
+
+static int abs_diff(int a, int b) { return a > b ? a - b : b - a; }
+
+static rxd_out decide(int pair, int ffe_on, int snap_ffe, int snap_dfe,
+                      int bits) {
+  rxd_out d;
+  int theta;
+
+  mz_model_rxd_symbol(pair, ffe_on, snap_ffe, snap_dfe, bits, &d.z, &d.y,
+                      &d.a, &d.e, &d.xf0, &d.xf1, &theta, &d.integ,
+                      &d.rx_data);
+  d.theta = (unsigned)theta;
+  return d;
+}
+
+/* Far pair transmits only, near pair transmits, receives and decides */
+typedef struct {
+  int far;
+  int near;
+  int near_state;
+  int far_x_last;
+  int postcursor_quarters;
+  int ffe_on;
+  int guard;
+  int bits;
+  int payload;
+  rx_out rx;
+  rxd_out d;
+} link;
+
+static void link_start(link *l, int far_role) {
+  mz_model_init(4);
+  memset(l, 0, sizeof(*l));
+  l->far = 1;
+  l->near = 0;
+  l->near_state = ST_IDLE;
+  l->bits = 4;
+  mz_model_set_role(l->far, far_role);
+  mz_model_set_role(l->near, far_role == MASTER ? SLAVE : MASTER);
+  mz_model_rxd_enable(l->near, 1);
+  mz_model_rxd_set_ffe(l->near, 0, FFE_REF_ONE, 10);
+  mz_model_rx_set_dc_shift(l->near, 24);
+  mz_model_ec_set_freeze(l->near, 1);
+}
+
+/*
+ * Symbol n: the far transmitter forms x(n) in far_tx_state, the near pair is
+ * in near_state in frame n. The far symbol reaches d_0(n) at 16 times its
+ * Q0.11 value plus the postcursor, so z(n) is that sample with the
+ * reference tap 0 at 1.0.
+ */
+static void link_step(link *l, int far_tx_state, int near_state, int ack) {
+  symbol_out far = send(l->far, far_tx_state, l->bits, ack, 1, l->payload, 0);
+  int d0 = SAMPLE_SCALE * far.x +
+           SAMPLE_SCALE * l->postcursor_quarters * l->far_x_last / 4;
+
+  send(l->near, l->near_state, l->bits, 0, 0, 0, 0);
+  l->near_state = near_state;
+  l->rx = receive(l->near, near_state, 0, d0, 1, 0, l->guard, 0);
+  l->d = decide(l->near, l->ffe_on, 0, 0, l->bits);
+  l->far_x_last = far.x;
+}
+
+static void test_rx_slicers(void) {
+  static const int cases[][4] = {
+      /* bits, y, a, e */
+      {3, 0, 2048, -2048},
+      {3, -1, -2048, 2047},
+      {3, 4095, 2048, 2047},
+      {3, 4096, 6144, -2048},
+      {3, -4096, -2048, -2048},
+      {3, -4097, -6144, 2047},
+      {3, 524287, 522240, 2047},
+      {3, -524288, -522240, -2048},
+      {4, 2048, 3072, -1024},
+      {5, -1024, -512, -512},
+      {5, -512, -512, 0},
+      {6, 2560, 2816, -256},
+      {6, 2559, 2304, 255},
+  };
+  link l;
+  unsigned i;
+  int n;
+  char name[96];
+
+  group("data-mode slicer on and beside the boundaries of 2h");
+  for (i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    int a = mz_model_rx_tentative(cases[i][1], cases[i][0]);
+    sprintf(name, "a for y = %d at %d bits", cases[i][1], cases[i][0]);
+    check(name, a, cases[i][2]);
+    sprintf(name, "e for y = %d at %d bits", cases[i][1], cases[i][0]);
+    check(name, cases[i][1] - a, cases[i][3]);
+  }
+
+  /* The same boundary through the whole chain in manual DATA */
+  link_start(&l, MASTER);
+  l.bits = 3;
+  for (n = 0; n < 3; n++) {
+    static const int samples[3] = {4096, 0, -4096};
+    send(l.near, n == 0 ? ST_IDLE : ST_DATA, 3, 0, 0, 0, 0);
+    l.rx = receive(l.near, ST_DATA, 0, samples[n], 1, 0, 0, 0);
+    l.d = decide(l.near, 0, 0, 0, 3);
+    sprintf(name, "identity equalizer passes sample %d", samples[n]);
+    check(name, l.d.z, samples[n]);
+    sprintf(name, "chain slices y = %d", samples[n]);
+    check(name, l.d.a, samples[n] + 2048);
+    check("chain gives e = -h on the boundary", l.d.e, -2048);
+    check("manual DATA is data mode", l.d.rx_data, 1);
+    check("receive DATA symbol index", mz_model_rxd_data_index(l.near), n);
+  }
+}
+
+static void test_rx_timing(void) {
+  static const int kp = 12;
+  static const int ki = 4;
+  link l;
+  unsigned theta = 0;
+  int64_t integ = 0;
+  int y_last = 0;
+  int a_last = 0;
+  int bad_m = 0;
+  int bad_loop = 0;
+  int held = 1;
+  int guard_held = 1;
+  unsigned theta_before_guard = 0;
+  int n;
+
+  group("timing detector and loop");
+  check("m of a rising pulse", mz_model_rx_detector(RX_HALF, 20000, RX_HALF, 12000),
+        (int)(((int64_t)RX_HALF * 20000 - (int64_t)RX_HALF * 12000 + 65536) >>
+              17));
+  check("m rounds half up", mz_model_rx_detector(1, 65536, 0, 0), 1);
+  check("m just below a half", mz_model_rx_detector(1, 65535, 0, 0), 0);
+  check("m negative rounding", mz_model_rx_detector(-1, 65536, 0, 0), 0);
+  check("m negative beyond a half", mz_model_rx_detector(-1, 65537, 0, 0), -1);
+  check("m saturates high",
+        mz_model_rx_detector(262143, 262143, -262144, 262143), 32767);
+  check("m saturates low",
+        mz_model_rx_detector(-262144, 262143, 262143, 262143), -32768);
+
+  /* The loop against its formula on the chain's own y and a; ECHO_TRAIN
+     holds, SILENCE clears */
+  link_start(&l, MASTER);
+  l.postcursor_quarters = 1;
+  for (n = 0; n < 600; n++) {
+    int state = n < 20 ? ST_ECHO_TRAIN : n < 500 ? ST_FAR_TRAIN : ST_SILENCE;
+    int m;
+
+    l.guard = n >= 100 && n < 150;
+    link_step(&l, ST_DUPLEX_TRAIN, state, 0);
+    m = mz_model_rx_detector(a_last, l.d.y, l.d.a, y_last);
+    if (m != mz_model_rxd_detector(l.near)) bad_m++;
+    if (state == ST_SILENCE) {
+      theta = 0;
+      integ = 0;
+    } else if (state == ST_FAR_TRAIN && !l.guard) {
+      integ += (int64_t)m * (1 << ki);
+      if (integ > INT32_MAX) integ = INT32_MAX;
+      if (integ < INT32_MIN) integ = INT32_MIN;
+      theta += (uint32_t)((int64_t)m * (1 << kp)) + (uint32_t)integ;
+    }
+    if (state == ST_ECHO_TRAIN && (l.d.theta != 0 || l.d.integ != 0)) held = 0;
+    if (n == 99) theta_before_guard = l.d.theta;
+    if (n == 149 && l.d.theta != theta_before_guard) guard_held = 0;
+    if (l.d.theta != theta || l.d.integ != (int)integ) bad_loop++;
+    y_last = l.d.y;
+    a_last = l.d.a;
+    if (n == 499) check("the loop moved Theta", theta != 0, 1);
+  }
+  check("detector against the formula", bad_m, 0);
+  check("Theta and I against the formula", bad_loop, 0);
+  check("ECHO_TRAIN holds the cleared loop", held, 1);
+  check("guard symbols hold the loop", guard_held, 1);
+  check("SILENCE clears Theta", l.d.theta, 0);
+
+  /* I_EN clear keeps I at zero */
+  l.guard = 0;
+  mz_model_rxd_set_timing(l.near, 3, 16, 0);
+  for (n = 0; n < 50; n++) {
+    link_step(&l, ST_DUPLEX_TRAIN, ST_FAR_TRAIN, 0);
+    if (l.d.integ != 0) break;
+  }
+  check("I stays zero with I_EN clear", n, 50);
+}
+
+/* Equalizer and feedback updates, the feedback sum and the filtered
+   symbols, each against its formula worked out here */
+static void test_rx_updates(void) {
+  int res0[16];
+  int res1[16];
+  int dec[65];
+  int ffe[32];
+  int dfe[64];
+  int x_near[16];
+  int e_last = 0;
+  int g_last = 0;
+  int adapt_last = 0;
+  int bad_z = 0;
+  int bad_y = 0;
+  int bad_ffe = 0;
+  int bad_dfe = 0;
+  int bad_xf = 0;
+  int bad_delta = 0;
+  int moved_ffe = 0;
+  int moved_dfe = 0;
+  int n;
+  int j;
+  int k;
+
+  group("equalizer and feedback LMS, feedback sum, filtered symbols and e(n) to the echo model");
+  mz_model_init(4);
+  memset(res0, 0, sizeof(res0));
+  memset(res1, 0, sizeof(res1));
+  memset(dec, 0, sizeof(dec));
+  memset(ffe, 0, sizeof(ffe));
+  memset(dfe, 0, sizeof(dfe));
+  memset(x_near, 0, sizeof(x_near));
+  mz_model_rxd_enable(0, 1);
+  mz_model_rxd_set_ffe(0, 10, FFE_REF_ONE, 4);
+  mz_model_rxd_set_dfe(0, 6);
+  ffe[10] = FFE_REF_ONE;
+
+  for (n = 0; n < 400; n++) {
+    int guard = n % 37 == 5;
+    int snap_ffe = n % 53 == 7;
+    int snap_dfe = n % 41 == 9;
+    int state = n < 3 ? ST_IDLE : ST_DUPLEX_TRAIN;
+    int d1 = (int)(lcg_next() % 30000) - 15000;
+    int d0 = (int)(lcg_next() % 30000) - 15000;
+    symbol_out out = send(0, n < 4 ? ST_IDLE : ST_DUPLEX_TRAIN, 5, 0, 0, 0, 0);
+    rx_out r = receive(0, state, d1, d0, 1, 0, guard, 0);
+    rxd_out d = decide(0, 1, snap_ffe, snap_dfe, 5);
+    int64_t sum = 0;
+    int64_t feedback = 0;
+    int y;
+
+    /* Deltas of pass n take e(n - 1) with g(n - 1) */
+    if (n > 3 && r.delta0 != delta_by_hand(g_last, e_last * 8)) bad_delta++;
+
+    /* Updates with e(n - 1) on u(n - 1) and a(n - 1 - k) */
+    if (adapt_last && !snap_ffe) {
+      int shift = 15 + 4;
+      for (j = 0; j < 32; j++) {
+        int u = j % 2 ? res1[j / 2] : res0[j / 2];
+        if (j == 10) continue;
+        ffe[j] = (int)clamp(ffe[j] - floor_shift((int64_t)e_last * u +
+                                                     ((int64_t)1 << (shift - 1)),
+                                                 shift),
+                            -(1 << 23), (1 << 23) - 1);
+      }
+    }
+    if (adapt_last && !snap_dfe) {
+      int64_t step = floor_shift((int64_t)e_last * 32 + 32, 6);
+      for (k = 1; k <= 64; k++) {
+        dfe[k - 1] = (int)clamp(dfe[k - 1] + (dec[k] == RX_HALF ? step : -step),
+                                -(1 << 23), (1 << 23) - 1);
+      }
+    }
+
+    memmove(&res0[1], &res0[0], 15 * sizeof(int));
+    memmove(&res1[1], &res1[0], 15 * sizeof(int));
+    res0[0] = r.res0;
+    res1[0] = r.res1;
+    memmove(&x_near[1], &x_near[0], 15 * sizeof(int));
+    x_near[0] = out.x;
+
+    for (j = 0; j < 32; j++) {
+      sum += (int64_t)ffe[j] * (j % 2 ? res1[j / 2] : res0[j / 2]);
+    }
+    if (d.z != clamp(floor_shift(sum + (1 << 20), 21), -(1 << 19),
+                     (1 << 19) - 1))
+      bad_z++;
+    for (k = 1; k <= 64; k++) {
+      feedback += dec[k - 1] == RX_HALF ? dfe[k - 1] : -dfe[k - 1];
+    }
+    y = (int)clamp(d.z - floor_shift(feedback + 64, 7), -(1 << 19),
+                   (1 << 19) - 1);
+    if (d.y != y || d.a != (y >= 0 ? RX_HALF : -RX_HALF) ||
+        d.e != clamp(y - d.a, -32768, 32767))
+      bad_y++;
+
+    for (j = 0; j < 32; j++) {
+      if (mz_model_rxd_ffe(0, j) != ffe[j]) bad_ffe++;
+      if (j != 10 && ffe[j] != 0) moved_ffe = 1;
+    }
+    for (k = 1; k <= 64; k++) {
+      if (mz_model_rxd_dfe(0, k) != dfe[k - 1]) bad_dfe++;
+      if (dfe[k - 1] != 0) moved_dfe = 1;
+    }
+    for (j = 0; j < 2; j++) {
+      int64_t xf = 0;
+      int i;
+      for (i = 0; i < 16; i++) xf += (int64_t)ffe[2 * i + j] * x_near[i];
+      xf = clamp(floor_shift(xf + (1 << 17), 18), -32768, 32767);
+      if ((j == 0 ? d.xf0 : d.xf1) != xf) bad_xf++;
+    }
+
+    memmove(&dec[1], &dec[0], 64 * sizeof(int));
+    dec[0] = d.a;
+    e_last = d.e;
+    g_last = r.g;
+    adapt_last = state == ST_DUPLEX_TRAIN && !guard;
+  }
+  check("z(n) against the equalizer sum", bad_z, 0);
+  check("y(n), a(n) and e(n) against the feedback sum and slicer", bad_y, 0);
+  check("equalizer taps after each update", bad_ffe, 0);
+  check("feedback taps after each update", bad_dfe, 0);
+  check("the equalizer adapted", moved_ffe, 1);
+  check("the feedback equalizer adapted", moved_dfe, 1);
+  check("xf_0(n) and xf_1(n) from the taps that formed z(n)", bad_xf, 0);
+  check("decision deltas of pass n + 1 from e(n)", bad_delta, 0);
+
+  /* Window writes, export rounding and the reset */
+  mz_model_rxd_write_dfe(0, 1, 0x7FFFFF);
+  mz_model_rxd_write_dfe(0, 2, -0x800000);
+  mz_model_rxd_write_dfe(0, 3, 127);
+  mz_model_rxd_write_dfe(0, 4, 128);
+  mz_model_rxd_write_dfe(0, 5, -128);
+  mz_model_rxd_write_dfe(0, 6, -129);
+  mz_model_rxd_write_dfe(0, 7, 0x1FFFFFF);
+  mz_model_rxd_write_ffe(0, 3, 0xFFFFFF);
+  check("export of b = 2^23 - 1 saturates", mz_model_rxd_export_tap(0, 1), 32767);
+  check("export of b = -2^23", mz_model_rxd_export_tap(0, 2), -32768);
+  check("export of b = 127", mz_model_rxd_export_tap(0, 3), 0);
+  check("export of b = 128 rounds up", mz_model_rxd_export_tap(0, 4), 1);
+  check("export of b = -128 rounds up", mz_model_rxd_export_tap(0, 5), 0);
+  check("export of b = -129", mz_model_rxd_export_tap(0, 6), -1);
+  check("DFE write keeps 24 bits", mz_model_rxd_dfe(0, 7), -1);
+  check("FFE write keeps 24 bits", mz_model_rxd_ffe(0, 3), -1);
+  check("FFE window reads the reference value", mz_model_rxd_ffe(0, 10),
+        FFE_REF_ONE);
+  mz_model_pair_reset(0);
+  check("pair reset clears the equalizer", mz_model_rxd_ffe(0, 3), 0);
+  check("pair reset clears the feedback taps", mz_model_rxd_dfe(0, 1), 0);
+  check("reference value kept through the reset", mz_model_rxd_ffe(0, 10),
+        FFE_REF_ONE);
+  check("deframer in SEARCH after the reset", mz_model_rxd_export_status(0), 0);
+}
+
+static void test_rx_dfe_converges(void) {
+  link l;
+  int n;
+  int k;
+  int worst = 0;
+  char name[80];
+
+  group("feedback equalizer converging to a known first postcursor");
+  link_start(&l, SLAVE);
+  mz_model_rxd_set_dfe(l.near, 6);
+  l.postcursor_quarters = 1;
+  for (n = 0; n < 4000; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_FAR_TRAIN, 0);
+
+  /* 0.25 is 2^19 in Q2.21 */
+  sprintf(name, "b_1 within 2^-12 of 0.25 (b_1 = %d)", mz_model_rxd_dfe(l.near, 1));
+  check(name, abs_diff(mz_model_rxd_dfe(l.near, 1), 1 << 19) <= 512, 1);
+  for (k = 2; k <= 64; k++) {
+    int b = abs_diff(mz_model_rxd_dfe(l.near, k), 0);
+    if (b > worst) worst = b;
+  }
+  printf("  b_1 = %d against 524288, largest other tap %d\n",
+         mz_model_rxd_dfe(l.near, 1), worst);
+  sprintf(name, "b_2 to b_64 within 2^-12 of zero (largest %d)", worst);
+  check(name, worst <= 512, 1);
+  check("exported b_1 is 0.25 in Q2.13", mz_model_rxd_export_tap(l.near, 1),
+        2048);
+  check("error small after convergence", abs_diff(l.d.e, 0) <= 64, 1);
+}
+
+/* Run the link until the far end's export position reaches a value */
+typedef struct {
+  int writes;
+  int bad_writes;
+  int good;
+  int bad;
+  int rate_loads;
+  int marker_symbol;
+} deframe_count;
+
+static void deframe_run(link *l, int far_state, int symbols,
+                        deframe_count *c, const int *bank) {
+  int n;
+
+  for (n = 0; n < symbols; n++) {
+    int tap;
+    int value;
+    int events;
+    int pos;
+
+    link_step(l, far_state, ST_DFE_EXPORT, 1);
+    pos = mz_model_export_pos(l->far);
+    if (mz_model_rxd_pre_wr(l->near, &tap, &value)) {
+      c->writes++;
+      if (pos != COEF_START + 16 * tap - 1 || value != bank[tap - 1])
+        c->bad_writes++;
+    }
+    events = mz_model_rxd_events(l->near);
+    if (events & 1) c->good++;
+    if (events & 2) c->bad++;
+    if (events & 4) c->rate_loads++;
+    if ((events & 3) && pos != CRC_END) c->bad_writes++;
+    if (c->marker_symbol < 0 && (mz_model_rxd_export_status(l->near) & 4))
+      c->marker_symbol = mz_model_marker_pos(l->far);
+  }
+}
+
+static void test_rx_deframer(void) {
+  static int bank[64];
+  link l;
+  deframe_count c;
+  int status;
+  int n;
+  int k;
+  int ones_run;
+  int bad_beats;
+  int beats;
+  int payload[64];
+  int first_index = -1;
+
+  group("export-frame receiver on frames from the model transmitter");
+
+  /* A good frame, then a second one with nothing written */
+  link_start(&l, MASTER);
+  for (k = 0; k < 64; k++) {
+    bank[k] = (int)(lcg_next() & 0xFFFF) - 32768;
+    mz_model_write_export(l.far, k + 1, bank[k]);
+  }
+  for (n = 0; n < 40; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
+  memset(&c, 0, sizeof(c));
+  c.marker_symbol = -1;
+  deframe_run(&l, ST_DFE_EXPORT, 1080, &c, bank);
+  status = mz_model_rxd_export_status(l.near);
+  check("first frame writes 64 staging taps", c.writes, 64);
+  check("each write at its coefficient's last bit with its value",
+        c.bad_writes, 0);
+  check("first frame good", c.good, 1);
+  check("rate loaded once", c.rate_loads, 1);
+  check("HOLD_FAR, FAR_ACK and LOCKED set", status & 0x13, 0x13);
+  check("deframer in POSITION", (status >> 5) & 3, 2);
+  check("FAR_BITS from the header", (status >> 8) & 7, 4);
+  check("no marker", status & 4, 0);
+  memset(&c, 0, sizeof(c));
+  c.marker_symbol = -1;
+  deframe_run(&l, ST_DFE_EXPORT, 1080, &c, bank);
+  check("second frame good", c.good, 1);
+  check("second frame writes nothing", c.writes, 0);
+  check("no second rate load", c.rate_loads, 0);
+
+  /* A corrupted frame before the first good one: counted bad, writes its
+     taps, sets nothing, and the unlocked deframer finds the next frame at
+     its position */
+  link_start(&l, SLAVE);
+  for (k = 0; k < 64; k++) mz_model_write_export(l.far, k + 1, bank[k]);
+  for (n = 0; n < 40; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
+  memset(&c, 0, sizeof(c));
+  for (n = 0; n < 1080; n++) {
+    int tap;
+    int value;
+    symbol_out far = send(l.far, ST_DFE_EXPORT, 4, 0, 0, 0, 0);
+    int d0 = SAMPLE_SCALE * far.x;
+
+    /* Flip the line symbol of coefficient bit 500 */
+    if (mz_model_export_pos(l.far) == 500) d0 = -d0;
+    send(l.near, l.near_state, 4, 0, 0, 0, 0);
+    l.near_state = ST_DFE_EXPORT;
+    receive(l.near, ST_DFE_EXPORT, 0, d0, 1, 0, 0, 0);
+    decide(l.near, 0, 0, 0, 4);
+    if (mz_model_rxd_pre_wr(l.near, &tap, &value)) c.writes++;
+    c.good += mz_model_rxd_events(l.near) & 1;
+    c.bad += (mz_model_rxd_events(l.near) >> 1) & 1;
+  }
+  status = mz_model_rxd_export_status(l.near);
+  check("corrupted frame counted bad", c.bad, 1);
+  check("corrupted frame not good", c.good, 0);
+  check("corrupted frame still writes its taps", c.writes, 64);
+  check("no flag after a bad frame", status & 0x17, 0);
+  check("POSITION after a bad frame", (status >> 5) & 3, 2);
+  memset(&c, 0, sizeof(c));
+  c.marker_symbol = -1;
+  deframe_run(&l, ST_DFE_EXPORT, 1080, &c, bank);
+  check("next frame found at its position and good", c.good, 1);
+  check("HOLD_FAR after the good frame", mz_model_rxd_export_status(l.near) & 1,
+        1);
+
+  /* Long runs of ones in the coefficient field are no marker */
+  link_start(&l, MASTER);
+  for (k = 0; k < 64; k++) mz_model_write_export(l.far, k + 1, -1);
+  for (n = 0; n < 40; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
+  memset(&c, 0, sizeof(c));
+  c.marker_symbol = -1;
+  for (k = 0; k < 64; k++) bank[k] = -1;
+  deframe_run(&l, ST_DFE_EXPORT, 2160, &c, bank);
+  check("two all-ones frames good", c.good, 2);
+  check("1024 ones in the coefficient field are no marker",
+        mz_model_rxd_export_status(l.near) & 4, 0);
+
+  /* Switch-over: frame finished, marker at the frame position, then DATA
+     decoded with the far end's index */
+  for (n = 0; n < 700; n++) link_step(&l, ST_DFE_EXPORT, ST_DFE_EXPORT, 0);
+  memset(&c, 0, sizeof(c));
+  c.marker_symbol = -1;
+  ones_run = 0;
+  bad_beats = 0;
+  beats = 0;
+  for (n = 0; n < 2000; n++) {
+    int far_state = mz_model_tx_kind(l.far) == 4 ? ST_DATA : ST_SWITCHOVER;
+    int beat;
+    int bits;
+    int index;
+
+    l.payload = (int)(lcg_next() & 0x3F);
+    link_step(&l, far_state, ST_DFE_EXPORT, 0);
+    index = mz_model_tx_data_index(l.far);
+    if (index >= 0) payload[index % 64] = l.payload & 0xF;
+    if (mz_model_marker_pos(l.far) >= 0) ones_run++;
+    if (c.marker_symbol < 0 && (mz_model_rxd_export_status(l.near) & 4))
+      c.marker_symbol = mz_model_marker_pos(l.far);
+    if (first_index < 0 && l.d.rx_data)
+      first_index = mz_model_tx_data_index(l.far);
+    if (l.d.rx_data && mz_model_rxd_data_index(l.near) != index) bad_beats++;
+    if (mz_model_rxd_beat(l.near, &beat, &bits)) {
+      int from = mz_model_rxd_data_index(l.near) - 48;
+      beats++;
+      if (from < 0 || bits != 4 || beat != payload[from % 64]) bad_beats++;
+    }
+  }
+  check("far end sent its marker", ones_run, 128);
+  check("FAR_MARKER set on the last marker symbol", c.marker_symbol, 127);
+  check("data mode starts with transmit DATA symbol 0", first_index, 0);
+  check("beats released from receive DATA symbol 48 on", beats, 1444);
+  check("receive index and beats match the far end's payload", bad_beats, 0);
+}
+
 int main(void) {
+  int refused;
+
   test_helpers();
   test_crc();
   test_mapper();
@@ -2075,6 +2630,14 @@ int main(void) {
   test_trellis_branches();
   test_acs_rules();
   test_decoder();
+  refused = mz_model_error_count();
+  test_rx_slicers();
+  test_rx_timing();
+  test_rx_updates();
+  test_rx_dfe_converges();
+  test_rx_deframer();
+  check("no call refused in the receiver checks", mz_model_error_count(),
+        refused);
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
