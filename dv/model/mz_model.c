@@ -198,6 +198,7 @@ unsigned mz_model_scramble_bit(uint32_t *scrambler, unsigned d, int role) {
 
 /* Equalizer, timing loop and decision unit, and the floating-point model */
 #include "mz_model_rx.c"
+#include "mz_model_float.c"
 
 static void pair_clear(pair_model *p, int role) {
   memset(p, 0, sizeof(*p));

@@ -373,21 +373,27 @@ int mz_model_rxd_export_tap(int pair, int tap);
  * model (mz_model_float_config copies them from the fixed-point model's
  * settings in force for the pair). mz_model_float_symbol takes symbol n:
  *   state, d1, d0, adc_started, guard, ffe_on, rx_bits as above
- *   x          x(n) of the pair's own transmitter
+ *   x, on      x(n) of the pair's own transmitter and its on flag (symbol
+ *              kind not ZERO)
  *   data_mode  1 if symbol n is a receive DATA symbol, as the fixed-point
  *              model decides it (the float model has no deframer)
  * and gives y(n) and e(n) in units of 1.0 (full scale). Its echo canceller
- * uses the same normalized steps and gears, its equalizers the same mu
- * shifts and reference tap, and its timing loop the same gains; the timing
- * loop only reports Theta, because both models see the same samples.
- * mz_model_float_mse gives the mean of e^2 over the data-mode symbols since
- * the last mz_model_float_mse_clear, and their count.
+ * uses the same normalized steps, gears and ceiling of g, its equalizers the
+ * same mu shifts and reference tap, and its timing loop the same gains. It
+ * leaves out every other rounding and saturation, the reciprocal's
+ * approximation and snapshots. Its timing loop changes no sample, because
+ * both models take the same samples.
+ * mz_model_float_theta gives its Theta(n) in units of 2^-32 symbol, and
+ * mz_model_float_mse the mean of e^2 over the data-mode symbols since the
+ * last mz_model_float_mse_clear, and their count.
  */
 void mz_model_float_reset(int pair);
 void mz_model_float_config(int pair);
 void mz_model_float_symbol(int pair, int state, int d1, int d0,
-                           int adc_started, int x, int guard, int ffe_on,
-                           int rx_bits, int data_mode, double *y, double *e);
+                           int adc_started, int x, int on, int guard,
+                           int ffe_on, int rx_bits, int data_mode, double *y,
+                           double *e);
+double mz_model_float_theta(int pair);
 void mz_model_float_mse_clear(int pair);
 double mz_model_float_mse(int pair, int *count);
 

@@ -2600,6 +2600,133 @@ static void test_rx_deframer(void) {
   check("receive index and beats match the far end's payload", bad_beats, 0);
 }
 
+
+/* Fixed and floating-point chains on one synthetic loop: echo training,
+   far-end training, duplex training, the export into the far precoder and
+   DATA at 4 bits */
+static double db_of(double ratio) {
+  double octaves = 0.0;
+  double u;
+  double term;
+  double ln = 0.0;
+  int k;
+
+  /* Reduce to [1, 2) and sum ln by its atanh series, which keeps the
+     self-test free of the maths library */
+  if (ratio <= 0.0) return -999.0;
+  while (ratio >= 2.0) {
+    ratio /= 2.0;
+    octaves += 1.0;
+  }
+  while (ratio < 1.0) {
+    ratio *= 2.0;
+    octaves -= 1.0;
+  }
+  u = (ratio - 1.0) / (ratio + 1.0);
+  term = u;
+  for (k = 1; k < 40; k += 2) {
+    ln += term / k;
+    term *= u * u;
+  }
+  return 10.0 * (2.0 * ln + octaves * 0.69314718055994531) /
+         2.30258509299404568;
+}
+
+static void test_rx_float(void) {
+  static const int echo_start = 0;
+  static const int far_start = 6000;
+  static const int duplex_start = 9000;
+  static const int data_start = 12000;
+  static const int symbols = 17000;
+  static const int settle = 1000;
+  int near = 0;
+  int far = 1;
+  int near_x_last = 0;
+  int far_x_last = 0;
+  int state = ST_IDLE;
+  double worst_training = 0.0;
+  double fixed_sum = 0.0;
+  int fixed_count = 0;
+  double float_mse;
+  int float_count;
+  double gap;
+  int n;
+  int k;
+  char name[96];
+
+  group("floating-point chain beside the fixed-point chain");
+  check("10 log10 of 1000", (int)(db_of(1000.0) * 1000.0 + 0.5), 30000);
+  check("10 log10 of 0.5", (int)(db_of(0.5) * 1000.0 - 0.5), -3010);
+  mz_model_init(4);
+  mz_model_set_role(far, SLAVE);
+  mz_model_set_role(near, MASTER);
+  mz_model_rxd_enable(near, 1);
+  mz_model_rxd_set_ffe(near, 0, 2 * FFE_REF_ONE, 10);
+  mz_model_rxd_set_dfe(near, 8);
+  mz_model_rx_set_dc_shift(near, 20);
+  mz_model_float_reset(near);
+
+  for (n = echo_start; n < symbols; n++) {
+    int next = n < far_start      ? ST_ECHO_TRAIN
+               : n < duplex_start ? ST_FAR_TRAIN
+               : n < data_start   ? ST_DUPLEX_TRAIN
+                                  : ST_DATA;
+    int far_state = n < far_start      ? ST_IDLE
+                    : n < duplex_start ? ST_ECHO_TRAIN
+                                       : next;
+    int noise = (int)(lcg_next() % 17) - 8;
+    symbol_out far_out;
+    symbol_out near_out;
+    int d0;
+    rxd_out d;
+    double y;
+    double e;
+
+    /* Load the far precoder with the exported taps at the switch to DATA */
+    if (n == data_start) {
+      for (k = 1; k <= 64; k++) {
+        mz_model_write_pre_stage(far, k, mz_model_rxd_export_tap(near, k));
+      }
+      mz_model_pre_load(far);
+    }
+
+    far_out = send(far, far_state, 4, 0, 1, (int)(lcg_next() & 0xF), 0);
+    near_out = send(near, state, 4, 0, 1, (int)(lcg_next() & 0xF), 0);
+    state = next;
+    d0 = 8 * (far_out.x + far_x_last / 4) + 2 * near_x_last + noise;
+    receive(near, state, 0, d0, 1, 0, 0, 0);
+    d = decide(near, state != ST_ECHO_TRAIN, 0, 0, 4);
+    if (n == data_start + settle) mz_model_float_mse_clear(near);
+    mz_model_float_symbol(near, state, 0, d0, 1, near_out.x,
+                          mz_model_tx_kind(near) != 0, 0,
+                          state != ST_ECHO_TRAIN, 4, d.rx_data, &y, &e);
+
+    if (state == ST_DUPLEX_TRAIN) {
+      double gap_y = y - d.y / 32768.0;
+      if (gap_y < 0) gap_y = -gap_y;
+      if (gap_y > worst_training) worst_training = gap_y;
+    }
+    if (n >= data_start + settle) {
+      fixed_sum += (d.e / 32768.0) * (d.e / 32768.0);
+      fixed_count++;
+    }
+    near_x_last = near_out.x;
+    far_x_last = far_out.x;
+  }
+
+  float_mse = mz_model_float_mse(near, &float_count);
+  gap = db_of(fixed_sum / fixed_count) - db_of(float_mse);
+  printf("  largest |y| difference in DUPLEX_TRAIN %.6f\n", worst_training);
+  printf("  data-mode slicer MSE %.2f dB fixed, %.2f dB floating point, over %d symbols\n",
+         db_of(fixed_sum / fixed_count), db_of(float_mse), float_count);
+  check("float chain counts the same data symbols", float_count, fixed_count);
+  sprintf(name, "training y of the two chains within 2^-10 (%.6f)",
+          worst_training);
+  check(name, worst_training < 1.0 / 1024, 1);
+  sprintf(name, "fixed-point MSE within 0.5 dB of floating point (%.2f dB)", gap);
+  check(name, gap < 0.5, 1);
+}
+
 int main(void) {
   int refused;
 
@@ -2636,6 +2763,7 @@ int main(void) {
   test_rx_updates();
   test_rx_dfe_converges();
   test_rx_deframer();
+  test_rx_float();
   check("no call refused in the receiver checks", mz_model_error_count(),
         refused);
 
