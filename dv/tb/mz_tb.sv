@@ -60,6 +60,14 @@ module mz_tb;
     assign tb_if.obs_step[p] = dut.gen_pair[p].u_pair.nlms_ec_step;
     assign tb_if.obs_count[p] = dut.gen_pair[p].u_pair.ec_ctl_count;
     assign tb_if.obs_status[p] = dut.gen_pair[p].u_pair.nlms_ctl_status;
+    assign tb_if.obs_z[p] = dut.gen_pair[p].u_pair.rx_tcs_z;
+    assign tb_if.obs_dec[p] = dut.gen_pair[p].u_pair.tcs_rx_dec;
+    assign tb_if.obs_err[p] = dut.gen_pair[p].u_pair.tcs_nlms_err;
+    assign tb_if.obs_xf[p] = dut.gen_pair[p].u_pair.rx_ec_xf;
+    assign tb_if.obs_pre_wr[p] = dut.gen_pair[p].u_pair.tcs_tx_pre_wr;
+    assign tb_if.obs_dfe_export[p] = dut.gen_pair[p].u_pair.tcs_tx_dfe_export;
+    assign tb_if.obs_tcs_status[p] = dut.gen_pair[p].u_pair.tcs_status_o;
+    assign tb_if.obs_tcs_event[p] = dut.gen_pair[p].u_pair.tcs_event_o;
   end
 
   // Reference and checks at the rising edge, stimulus at the falling edge.

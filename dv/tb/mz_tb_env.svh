@@ -67,6 +67,7 @@ class mz_tb_env;
     for (int p = 0; p < TB_PAIRS; p++) begin
       check_pair_outputs(p);
       pairs[p].rx.observe(vif, frame, slot, pairs[p].in_reset);
+      observe_decisions(p);
     end
     check_irq();
     check_chip_outputs();
@@ -294,8 +295,31 @@ class mz_tb_env;
     if (pr.in_reset) return;
     pr.rx.model_pass(frame, pr.state_act, pr.state_prev, pr.adc.started ? pr.d1 : 0,
                      pr.adc.started ? pr.d0 : 0, pr.adc.started);
+
+    // The reference models no sequencer or snapshot, so the equalizer is
+    // never started and no snapshot is in force
+    pr.rxd.model_symbol(frame, 0, 0, 0, pr.rx_act);
     pr.d1 = 0;
     pr.d0 = 0;
+  endfunction
+
+  function void observe_decisions(int p);
+    mz_tb_rxd_obs_t obs;
+    if (!pairs[p].rxd.enabled) return;
+    obs.z = vif.obs_z[p];
+    obs.dec = vif.obs_dec[p];
+    obs.err = vif.obs_err[p];
+    obs.xf = vif.obs_xf[p];
+    obs.pre_wr = vif.obs_pre_wr[p];
+    obs.dfe_export = vif.obs_dfe_export[p];
+    obs.status = vif.obs_tcs_status[p];
+    obs.event_pulse = vif.obs_tcs_event[p];
+    obs.phase = vif.pll_phase_o[p];
+    obs.rx_valid = vif.rx_payload_valid_o[p];
+    obs.rx_data = vif.rx_payload_data_o[p];
+    obs.rx_bits = vif.rx_payload_bits_o[p];
+    obs.rx_ready = vif.rx_payload_ready_i[p];
+    pairs[p].rxd.observe(obs, frame, slot, pairs[p].in_reset);
   endfunction
 
   function void datapath_cycle(int p);
@@ -547,6 +571,7 @@ class mz_tb_env;
             global_resets
             ));
     for (int p = 0; p < TB_PAIRS; p++) pairs[p].rx.report();
+    for (int p = 0; p < TB_PAIRS; p++) pairs[p].rxd.report();
     if (mz_model_error_count() != 0) begin
       tb_error($sformatf("the model refused %0d calls", mz_model_error_count()));
     end

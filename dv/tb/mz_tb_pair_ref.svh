@@ -71,8 +71,11 @@ class mz_tb_pair_ref;
   // Transmitter formulas
   mz_tb_tx_ref tx;
 
-  // Receive side: samples drained in this frame and the scoreboard
+  // Receive side: samples drained in this frame and the scoreboards; the
+  // decision side runs only in tests that ask for it
   mz_tb_rx_ref rx;
+  mz_tb_rxd_ref rxd;
+  bit rxd_on;
   int d1;
   int d0;
 
@@ -114,6 +117,7 @@ class mz_tb_pair_ref;
     adc = new();
     tx = new(pair);
     rx = new(pair);
+    rxd = new(pair);
     global_reset();
   endfunction
 
@@ -142,6 +146,8 @@ class mz_tb_pair_ref;
     in_reset = 1;
     reset_end_frame = 0;
     rx.reset(1);
+    rxd.reset(1);
+    if (rxd_on) rxd.enable();
   endfunction
 
   // Staged adaptive registers into the model at a commit
@@ -208,6 +214,7 @@ class mz_tb_pair_ref;
     rate_known = 0;
     mz_model_pair_reset(pair);
     rx.reset(frame + 2);
+    rxd.reset(frame + 2);
   endfunction
 
   function void raise(int irq_bit, counter_e counter);

@@ -12,6 +12,7 @@ package mz_tb_pkg;
   `include "mz_tb_fifos.svh"
   `include "mz_tb_tx_ref.svh"
   `include "mz_tb_rx_ref.svh"
+  `include "mz_tb_rxd_ref.svh"
   `include "mz_tb_pair_ref.svh"
   `include "mz_tb_regs.svh"
   `include "mz_tb_timing_ref.svh"
@@ -22,6 +23,7 @@ package mz_tb_pkg;
   `include "mz_tb_tests_regs.svh"
   `include "mz_tb_tests_conv.svh"
   `include "mz_tb_tests_ec.svh"
+  `include "mz_tb_tests_rxd.svh"
   `include "mz_tb_tests_ref.svh"
   `include "mz_tb_tests.svh"
 endpackage

@@ -17,6 +17,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_ec_counters ec_counters;
   mz_tb_ec_window ec_window;
   mz_tb_pll_ref_failover pll_ref_failover;
+  mz_tb_rx_decision_echo rx_decision_echo;
 
   case (name)
     "tx_pam_all": begin
@@ -90,6 +91,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "pll_ref_failover": begin
       pll_ref_failover = new(env);
       return pll_ref_failover;
+    end
+    "rx_decision_echo": begin
+      rx_decision_echo = new(env);
+      return rx_decision_echo;
     end
     default: return null;
   endcase

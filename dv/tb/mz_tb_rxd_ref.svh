@@ -1,0 +1,560 @@
+// Decision-side scoreboard of one pair
+
+import "DPI-C" function void mz_model_rxd_enable(
+  input int pair,
+  input int enable
+);
+import "DPI-C" function void mz_model_rxd_symbol(
+  input int pair,
+  input int ffe_on,
+  input int snap_ffe,
+  input int snap_dfe,
+  input int rx_bits,
+  output int z,
+  output int y,
+  output int a,
+  output int e,
+  output int xf0,
+  output int xf1,
+  output int theta,
+  output int integ,
+  output int rx_data
+);
+import "DPI-C" function void mz_model_rxd_set_ffe(
+  input int pair,
+  input int ref_tap,
+  input int ref_value,
+  input int mu_shift
+);
+import "DPI-C" function void mz_model_rxd_set_dfe(
+  input int pair,
+  input int mu_shift
+);
+import "DPI-C" function void mz_model_rxd_set_timing(
+  input int pair,
+  input int kp,
+  input int ki,
+  input int i_en
+);
+import "DPI-C" function int mz_model_rxd_data_index(input int pair);
+import "DPI-C" function int mz_model_rxd_beat(
+  input int pair,
+  output int beat,
+  output int bits
+);
+import "DPI-C" function int mz_model_rxd_growth(
+  input int pair,
+  output int growth
+);
+import "DPI-C" function int mz_model_rxd_pre_wr(
+  input int pair,
+  output int tap,
+  output int value
+);
+import "DPI-C" function int mz_model_rxd_events(input int pair);
+import "DPI-C" function int mz_model_rxd_export_status(input int pair);
+import "DPI-C" function int mz_model_rxd_ffe(
+  input int pair,
+  input int tap
+);
+import "DPI-C" function int mz_model_rxd_dfe(
+  input int pair,
+  input int tap
+);
+import "DPI-C" function void mz_model_rxd_write_ffe(
+  input int pair,
+  input int tap,
+  input int value
+);
+import "DPI-C" function void mz_model_rxd_write_dfe(
+  input int pair,
+  input int tap,
+  input int value
+);
+import "DPI-C" function int mz_model_rxd_export_tap(
+  input int pair,
+  input int tap
+);
+
+localparam int unsigned RXD_PHASE_SLOT = 45;
+localparam int unsigned RXD_STATUS_SLOT = 40;
+localparam int unsigned RXD_FLAGS_SLOT = 47;
+localparam int unsigned RXD_EXPORT_SLOT = 46;
+localparam int unsigned RXD_BEAT_SLOT = 45;
+localparam int unsigned RXD_WINDOW_FIRST_SLOT = 11;
+localparam int unsigned RXD_FIFO_DEPTH = 16;
+localparam int unsigned RXD_BACKLOG_LIMIT = 3;
+localparam int unsigned RXD_EVENT_GOOD = 1;
+localparam int unsigned RXD_EVENT_BAD = 2;
+localparam int unsigned RXD_EVENT_RATE = 4;
+
+// Observation points of one pair in one cycle, filled by the testbench
+typedef struct {
+  rx_z_t z;
+  tcs_dec_t dec;
+  tcs_err_t err;
+  rx_xf_t xf;
+  pre_wr_t pre_wr;
+  pre_coef_t [DFE_TAPS-1:0] dfe_export;
+  tcs_status_t status;
+  tcs_event_t event_pulse;
+  phase_t phase;
+  logic rx_valid;
+  beat_t rx_data;
+  bits_t rx_bits;
+  logic rx_ready;
+} mz_tb_rxd_obs_t;
+
+// Pulse streams of the decision side, compared in order
+typedef enum int {
+  RXD_STREAM_Z,
+  RXD_STREAM_DEC,
+  RXD_STREAM_ERR,
+  RXD_STREAM_XF,
+  RXD_STREAM_PRE_WR,
+  RXD_STREAM_GROWTH,
+  RXD_STREAM_EXPORT,
+  RXD_STREAM_BEAT,
+  RXD_STREAMS
+} mz_tb_rxd_stream_e;
+
+typedef struct {
+  longint value;
+  longint extra;
+  longint unsigned frame;
+  int slot;
+} mz_tb_rxd_item_t;
+
+// Window read waiting for the model call of its frame
+typedef struct {
+  bit dfe;
+  int tap;
+  longint unsigned frame;
+  int slot;
+  logic [31:0] data;
+} mz_tb_rxd_read_t;
+
+class mz_tb_rxd_ref;
+  int pair;
+  bit enabled;
+  mz_tb_rxd_item_t expect_q[RXD_STREAMS][$];
+  mz_tb_rxd_item_t observe_q[RXD_STREAMS][$];
+  longint unsigned compared[RXD_STREAMS];
+  longint unsigned mismatches;
+  string stream_name[RXD_STREAMS] = '{
+      "z",
+      "y, a and e",
+      "NLMS error",
+      "filtered symbols",
+      "staging write",
+      "metric growth",
+      "export event",
+      "payload beat"
+  };
+  longint unsigned first_frame;
+
+  // Phase word of each modelled frame, and the words seen before the model
+  // call that decides them
+  logic [PHASE_W-1:0] phase_of[longint unsigned];
+  mz_tb_rxd_item_t phase_seen[$];
+  longint unsigned phases_checked;
+
+  // Receive FIFO: beats in it, pops from the entry slot on, overruns. A beat
+  // that meets a pop in the entry slot finds the FIFO as it was before the pop.
+  int fifo_level;
+  int pops_after_entry;
+  longint unsigned overruns;
+  longint unsigned valid_checked;
+
+  // Status, flags and export bus seen, compared after the model call
+  tcs_status_t status_seen;
+  tcs_status_t flags_seen;
+  pre_coef_t [DFE_TAPS-1:0] export_seen;
+  bit status_valid;
+  bit flags_valid;
+  bit export_valid;
+  longint unsigned status_checked;
+
+  // Window reads
+  mz_tb_rxd_read_t reads[$];
+  longint unsigned reads_checked;
+  longint unsigned reads_skipped;
+
+  // Last model results
+  int z;
+  int y;
+  int a;
+  int e;
+  int theta;
+  int rx_data;
+  int data_index;
+
+  function new(int pair);
+    this.pair = pair;
+    reset(0);
+  endfunction
+
+  // Enable the decision model; from then on it supplies e(n) to the echo
+  // model, so call before the first receive pass of a run
+  function void enable();
+    enabled = 1;
+    mz_model_rxd_enable(pair, 1);
+  endfunction
+
+  // Reset of the pair; the first decision call is for frame first
+  function void reset(longint unsigned first);
+    foreach (expect_q[s]) begin
+      expect_q[s].delete();
+      observe_q[s].delete();
+    end
+    first_frame = first;
+    phase_of.delete();
+    phase_seen.delete();
+    fifo_level = 0;
+    pops_after_entry = 0;
+    status_valid = 0;
+    flags_valid = 0;
+    export_valid = 0;
+    reads.delete();
+    rx_data = 0;
+    data_index = 0;
+  endfunction
+
+  function void push_expected(mz_tb_rxd_stream_e s, longint value, longint extra,
+                              longint unsigned frame);
+    mz_tb_rxd_item_t item;
+    item.value = value;
+    item.extra = extra;
+    item.frame = frame;
+    expect_q[s].push_back(item);
+    if (observe_q[s].size() > RXD_BACKLOG_LIMIT) begin
+      tb_error($sformatf(
+               "pair %0d: %0d %s pulses ahead of the model (extra pulses)",
+               pair,
+               observe_q[s].size(),
+               stream_name[s]
+               ));
+      observe_q[s].delete();
+    end
+    match(s);
+  endfunction
+
+  function void push_observed(mz_tb_rxd_stream_e s, longint value, longint extra,
+                              longint unsigned frame, int slot);
+    mz_tb_rxd_item_t item;
+    item.value = value;
+    item.extra = extra;
+    item.frame = frame;
+    item.slot  = slot;
+    observe_q[s].push_back(item);
+    match(s);
+  endfunction
+
+  function void match(mz_tb_rxd_stream_e s);
+    while (expect_q[s].size() != 0 && observe_q[s].size() != 0) begin
+      mz_tb_rxd_item_t want = expect_q[s].pop_front();
+      mz_tb_rxd_item_t seen = observe_q[s].pop_front();
+      compared[s]++;
+      if (seen.value != want.value || seen.extra != want.extra) begin
+        mismatches++;
+        tb_error($sformatf(
+                 "pair %0d symbol %0d: %s 0x%0h/0x%0h, model 0x%0h/0x%0h (frame %0d slot %0d)",
+                 pair,
+                 want.frame,
+                 stream_name[s],
+                 seen.value,
+                 seen.extra,
+                 want.value,
+                 want.extra,
+                 seen.frame,
+                 seen.slot
+                 ));
+      end
+    end
+  endfunction
+
+  // Observation points in the cycle that ends now
+  function void observe(const ref mz_tb_rxd_obs_t obs, longint unsigned frame, int slot,
+                        bit in_reset);
+    if (!enabled) return;
+    if (in_reset) begin
+      if (obs.phase !== '0 || obs.rx_valid !== 1'b0) begin
+        tb_error($sformatf(
+                 "pair %0d: in reset, pll_phase_o 0x%04h and rx_payload_valid_o %b", pair,
+                 obs.phase, obs.rx_valid));
+      end
+      return;
+    end
+    if (frame < first_frame) return;
+
+    // Pulses
+    if (obs.z.valid === 1'b1) push_observed(RXD_STREAM_Z, longint'(obs.z.z), 0, frame, slot);
+    if (obs.dec.valid === 1'b1) begin
+      push_observed(RXD_STREAM_DEC, longint'(obs.dec.y) | (longint'(obs.dec.a) << 24),
+                    longint'(obs.dec.e), frame, slot);
+    end
+    if (obs.err.valid === 1'b1) push_observed(RXD_STREAM_ERR, longint'(obs.err.e), 0, frame, slot);
+    if (obs.xf.valid === 1'b1) begin
+      push_observed(RXD_STREAM_XF, longint'(obs.xf.xf0), longint'(obs.xf.xf1), frame, slot);
+    end
+    if (obs.pre_wr.valid === 1'b1) begin
+      push_observed(RXD_STREAM_PRE_WR, longint'(obs.pre_wr.tap) + 1, longint'(obs.pre_wr.coef),
+                    frame, slot);
+    end
+    if (obs.event_pulse.growth_valid === 1'b1) begin
+      push_observed(RXD_STREAM_GROWTH, longint'(obs.event_pulse.growth), 0, frame, slot);
+    end
+    if (obs.event_pulse.export_good === 1'b1 || obs.event_pulse.export_bad === 1'b1 ||
+        obs.event_pulse.rate_load === 1'b1) begin
+      push_observed(RXD_STREAM_EXPORT,
+                    (obs.event_pulse.export_good ? RXD_EVENT_GOOD : 0) |
+                    (obs.event_pulse.export_bad ? RXD_EVENT_BAD : 0) |
+                    (obs.event_pulse.rate_load ? RXD_EVENT_RATE : 0),
+                    obs.event_pulse.rate_load ? longint'(obs.status.far_bits) : 0, frame, slot);
+    end
+
+    // Phase word, decided by the model call of this frame from slot 45 on
+    phase_check(obs.phase, frame, slot);
+
+    // Receive payload port: valid against the reference level wherever the
+    // level is known, every pop compared in order
+    if (slot < RXD_BEAT_SLOT) begin
+      valid_checked++;
+      if (obs.rx_valid !== (fifo_level > 0)) begin
+        tb_error($sformatf(
+                 "pair %0d frame %0d slot %0d: rx_payload_valid_o %b with %0d beats in the FIFO",
+                 pair,
+                 frame,
+                 slot,
+                 obs.rx_valid,
+                 fifo_level
+                 ));
+      end
+    end
+    if (obs.rx_valid === 1'b1 && obs.rx_ready === 1'b1) begin
+      push_observed(RXD_STREAM_BEAT, longint'(obs.rx_data), longint'(obs.rx_bits), frame, slot);
+      fifo_level--;
+      if (slot >= RXD_BEAT_SLOT) pops_after_entry++;
+    end
+
+    // Status and flags for the model call at the end of the frame
+    if (slot == RXD_STATUS_SLOT) begin
+      status_seen  = obs.status;
+      status_valid = 1;
+    end
+    if (slot == RXD_EXPORT_SLOT) begin
+      export_seen  = obs.dfe_export;
+      export_valid = 1;
+    end
+    if (slot == RXD_FLAGS_SLOT) begin
+      flags_seen  = obs.status;
+      flags_valid = 1;
+    end
+  endfunction
+
+  function void phase_check(logic [PHASE_W-1:0] phase, longint unsigned frame, int slot);
+    mz_tb_rxd_item_t item;
+    longint unsigned from = slot >= RXD_PHASE_SLOT ? frame : frame - 1;
+    if (frame == first_frame && slot < RXD_PHASE_SLOT) begin
+      check_phase(phase, '0, frame, slot);
+    end else if (phase_of.exists(from)) begin
+      check_phase(phase, phase_of[from], frame, slot);
+    end else begin
+      item.value = longint'(phase);
+      item.frame = frame;
+      item.slot  = slot;
+      phase_seen.push_back(item);
+    end
+  endfunction
+
+  function void check_phase(logic [PHASE_W-1:0] seen, logic [PHASE_W-1:0] want,
+                            longint unsigned frame, int slot);
+    phases_checked++;
+    if (seen !== want) begin
+      tb_error($sformatf(
+               "pair %0d frame %0d slot %0d: pll_phase_o 0x%04h, model 0x%04h",
+               pair,
+               frame,
+               slot,
+               seen,
+               want
+               ));
+    end
+  endfunction
+
+  // FFE or DFE window read that completed in a slot of a frame; tap is 0 to
+  // 31 for the FFE and 1 to 64 for the DFE
+  function void window_read(bit dfe, int tap, longint unsigned frame, int slot,
+                            logic [31:0] data);
+    mz_tb_rxd_read_t rd;
+    if (!enabled) return;
+    if (slot < RXD_WINDOW_FIRST_SLOT) begin
+      reads_skipped++;
+      return;
+    end
+    rd.dfe   = dfe;
+    rd.tap   = tap;
+    rd.frame = frame;
+    rd.slot  = slot;
+    rd.data  = data;
+    reads.push_back(rd);
+  endfunction
+
+  // Decision call of frame n, in slot 47 right after the receive call
+  function void model_symbol(longint unsigned frame, bit ffe_on, bit snap_ffe, bit snap_dfe,
+                             int rx_bits);
+    int xf0, xf1, integ, tap, value, growth, beat, bits, events;
+    mz_tb_rxd_read_t keep[$];
+    mz_tb_rxd_item_t waiting[$];
+    if (!enabled) return;
+
+    mz_model_rxd_symbol(pair, int'(ffe_on), int'(snap_ffe), int'(snap_dfe), rx_bits, z, y, a, e,
+                        xf0, xf1, theta, integ, rx_data);
+    data_index = mz_model_rxd_data_index(pair);
+
+    // Pulses of symbol n
+    push_expected(RXD_STREAM_Z, z, 0, frame);
+    push_expected(RXD_STREAM_DEC, longint'(y) | (longint'(a) << 24), e, frame);
+    push_expected(RXD_STREAM_ERR, e, 0, frame);
+    push_expected(RXD_STREAM_XF, xf0, xf1, frame);
+    if (mz_model_rxd_pre_wr(pair, tap, value) != 0) push_expected(RXD_STREAM_PRE_WR, tap, value, frame);
+    if (mz_model_rxd_growth(pair, growth) != 0) push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
+    events = mz_model_rxd_events(pair);
+    if (events != 0) begin
+      push_expected(RXD_STREAM_EXPORT, events,
+                    (events & RXD_EVENT_RATE) != 0 ? (mz_model_rxd_export_status(pair) >> 8) & 7 :
+                    0, frame);
+    end
+
+    // Beat entering the FIFO in slot 45 of this frame
+    if (mz_model_rxd_beat(pair, beat, bits) != 0) begin
+      if (fifo_level + pops_after_entry >= RXD_FIFO_DEPTH) begin
+        overruns++;
+      end else begin
+        fifo_level++;
+        push_expected(RXD_STREAM_BEAT, beat, bits, frame);
+      end
+    end
+    pops_after_entry = 0;
+
+    // Phase word of this frame and the words that waited for it
+    phase_of[frame] = PHASE_W'(theta >>> 16);
+    if (phase_of.exists(frame - 2)) phase_of.delete(frame - 2);
+    foreach (phase_seen[i]) begin
+      longint unsigned from = phase_seen[i].slot >= RXD_PHASE_SLOT ? phase_seen[i].frame :
+          phase_seen[i].frame - 1;
+      if (phase_of.exists(from)) begin
+        check_phase(PHASE_W'(phase_seen[i].value), phase_of[from], phase_seen[i].frame,
+                    phase_seen[i].slot);
+      end else begin
+        waiting.push_back(phase_seen[i]);
+      end
+    end
+    phase_seen = waiting;
+
+    check_status(frame);
+
+    // Window reads of this frame return the taps that formed z(n) and y(n)
+    foreach (reads[i]) begin
+      mz_tb_rxd_read_t rd = reads[i];
+      logic [31:0] want;
+      if (rd.frame != frame) begin
+        if (rd.frame > frame) keep.push_back(rd);
+        continue;
+      end
+      want = rd.dfe ? 32'(mz_model_rxd_dfe(pair, rd.tap)) : 32'(mz_model_rxd_ffe(pair, rd.tap));
+      reads_checked++;
+      if (rd.data !== want) begin
+        tb_error($sformatf(
+                 "pair %0d: %s window read of tap %0d in frame %0d slot %0d returned 0x%08h, model 0x%08h",
+                 pair,
+                 rd.dfe ? "DFE" : "FFE",
+                 rd.tap,
+                 rd.frame,
+                 rd.slot,
+                 rd.data,
+                 want
+                 ));
+      end
+    end
+    reads = keep;
+  endfunction
+
+  function void check_status(longint unsigned frame);
+    int flags = mz_model_rxd_export_status(pair);
+    logic [31:0] index_want = rx_data != 0 ? 32'(data_index) + 1 : '0;
+    if (status_valid) begin
+      status_checked++;
+      if (status_seen.rx_data !== 1'(rx_data) || status_seen.rx_data_index !== index_want) begin
+        tb_error($sformatf(
+                 "pair %0d frame %0d: rx_data %b index %0d in slot 40, model %0d and %0d",
+                 pair,
+                 frame,
+                 status_seen.rx_data,
+                 status_seen.rx_data_index,
+                 rx_data,
+                 index_want
+                 ));
+      end
+    end
+    if (flags_valid) begin
+      if (flags_seen.hold_far !== 1'(flags) || flags_seen.far_ack !== 1'(flags >> 1) ||
+          flags_seen.far_marker !== 1'(flags >> 2) || flags_seen.locked !== 1'(flags >> 4) ||
+          flags_seen.deframer !== 2'(flags >> 5) || flags_seen.far_bits !== 3'(flags >> 8)) begin
+        tb_error($sformatf(
+                 "pair %0d frame %0d: export flags %p in slot 47, model EXPORT_STATUS 0x%03h",
+                 pair,
+                 frame,
+                 flags_seen,
+                 flags
+                 ));
+      end
+    end
+    if (export_valid) begin
+      for (int k = 1; k <= DFE_TAPS; k++) begin
+        if (int'(export_seen[k-1]) != mz_model_rxd_export_tap(pair, k)) begin
+          tb_error($sformatf(
+                   "pair %0d frame %0d: export bus tap %0d is %0d, model %0d",
+                   pair,
+                   frame,
+                   k,
+                   export_seen[k-1],
+                   mz_model_rxd_export_tap(pair, k)
+                   ));
+          break;
+        end
+      end
+    end
+    status_valid = 0;
+    flags_valid  = 0;
+    export_valid = 0;
+  endfunction
+
+  function void report();
+    string line;
+    if (!enabled) return;
+    line = $sformatf("pair %0d decision side:", pair);
+    foreach (compared[s]) line = {line, $sformatf(" %0d %s", compared[s], stream_name[s])};
+    tb_info(line);
+    tb_info($sformatf(
+            "pair %0d: %0d phase words, %0d valid cycles and %0d status frames compared, %0d window reads checked and %0d skipped, %0d overruns",
+            pair,
+            phases_checked,
+            valid_checked,
+            status_checked,
+            reads_checked,
+            reads_skipped,
+            overruns
+            ));
+    foreach (expect_q[s]) begin
+      if (expect_q[s].size() > RXD_BACKLOG_LIMIT) begin
+        tb_error($sformatf(
+                 "pair %0d: %0d %s values of the model never seen (missing pulses)",
+                 pair,
+                 expect_q[s].size(),
+                 stream_name[s]
+                 ));
+      end
+    end
+  endfunction
+endclass
