@@ -29,6 +29,7 @@ localparam int B2B_RX_FIFO_DEPTH = 16;
 localparam int B2B_TRACEBACK = 48;
 localparam int B2B_BEAT_ENTRY_SLOT = 45;
 localparam int B2B_MODEL_PAIRS = 4;
+localparam int B2B_SYM_SLOT = 40;
 
 // Registers of the receive units
 localparam int unsigned REG_RX_FFE_CTRL = 'h148;
@@ -105,6 +106,25 @@ import "DPI-C" function real mz_b2b_float_dfe(
   input int chip,
   input int pair,
   input int tap
+);
+
+// Floating-point receive chain of the model
+import "DPI-C" function void mz_model_float_reset(input int pair);
+import "DPI-C" function void mz_model_float_config(input int pair);
+import "DPI-C" function void mz_model_float_symbol(
+  input  int  pair,
+  input  int  state,
+  input  int  d1,
+  input  int  d0,
+  input  int  adc_started,
+  input  int  x,
+  input  int  on,
+  input  int  guard,
+  input  int  ffe_on,
+  input  int  rx_bits,
+  input  int  data_mode,
+  output real y,
+  output real e
 );
 
 // Trellis decoder of the fixed-point model

@@ -45,8 +45,14 @@ class mz_b2b_end;
   // ADC FIFO reference, components of every sample written
   longint unsigned adc_written;
   bit adc_started;
+  int fifo_value[$];
   longint fifo_echo[$];
   longint fifo_other[$];
+  int d1;
+  int d0;
+  int x;
+  bit x_on;
+  real model_e;
   longint drained_echo[$];
   longint drained_other[$];
 
@@ -105,8 +111,11 @@ class mz_b2b_end;
     data_mode = 0;
     adc_written = 0;
     adc_started = 0;
+    fifo_value.delete();
     fifo_echo.delete();
     fifo_other.delete();
+    d1 = 0;
+    d0 = 0;
     drained_echo.delete();
     drained_other.delete();
     residual_seen = '{0, 0};
@@ -115,7 +124,10 @@ class mz_b2b_end;
     tx_taken = 0;
     fifo_level = 0;
     mz_b2b_float_reset(chip, pair);
-    if (model_pair >= 0) mz_model_vit_reset(model_pair);
+    if (model_pair >= 0) begin
+      mz_model_vit_reset(model_pair);
+      mz_model_float_reset(model_pair);
+    end
   endfunction
 
   function bit training_state(int s);
@@ -164,19 +176,24 @@ class mz_b2b_end;
   endfunction
 
   // Every ADC sample written, with the parts the channel formed it from
-  function void adc_write(longint echo, longint other);
+  function void adc_write(int value, longint echo, longint other);
     adc_written++;
+    fifo_value.push_back(value);
     fifo_echo.push_back(echo);
     fifo_other.push_back(other);
   endfunction
 
   function void adc_drain(bit newer);
+    int value = 0;
     longint echo = 0;
     longint other = 0;
     if (fifo_echo.size() != 0) begin
+      value = fifo_value.pop_front();
       echo  = fifo_echo.pop_front();
       other = fifo_other.pop_front();
     end
+    if (newer) d0 = value;
+    else d1 = value;
     if (newer) begin
       drained_echo.push_back(echo);
       drained_other.push_back(other);
@@ -198,7 +215,11 @@ class mz_b2b_end;
     end
   endfunction
 
-  function void observe(rx_residual_t res, tcs_dec_t dec);
+  function void observe(int slot, tx_sym_t sym, rx_residual_t res, tcs_dec_t dec);
+    if (slot == B2B_SYM_SLOT) begin
+      x = int'(sym.x);
+      x_on = sym.on === 1'b1;
+    end
     if (res.valid === 1'b1) begin
       residual_seen[res.phase] = 1;
       residual[res.phase] = int'(res.residual);
@@ -217,10 +238,20 @@ class mz_b2b_end;
   function void end_of_frame(longint unsigned n, int phase_word);
     real e_design;
     real e_float;
+    real model_y;
     int  beat_valid;
     int  beat;
     int  beat_bits;
     int  growth;
+
+    // Float receive chain of the model on the same ADC samples
+    if (model_pair >= 0) begin
+      mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), x, int'(x_on),
+                            int'(in_guard(n)), int'(ffe_on), rx_bits, int'(data_mode), model_y,
+                            model_e);
+    end
+    d1 = 0;
+    d0 = 0;
 
     if (receiving(state) && adc_started) begin
       if (!residual_seen[0] || !residual_seen[1]) missing_residual++;

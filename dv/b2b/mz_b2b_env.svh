@@ -168,10 +168,12 @@ class mz_b2b_env;
     if (frame >= 1) begin
       if (e.adc_started && slot == mz_tb_pkg::ADC_DRAIN1_SLOT) e.adc_drain(0);
       if (e.adc_started && slot == mz_tb_pkg::ADC_DRAIN0_SLOT) e.adc_drain(1);
-      if (vif[c].adc_strobe_i[p] === 1'b1) e.adc_write(adc_echo_drive[c][p], adc_other_drive[c][p]);
+      if (vif[c].adc_strobe_i[p] === 1'b1) begin
+        e.adc_write(sext16(vif[c].adc_data_i[p]), adc_echo_drive[c][p], adc_other_drive[c][p]);
+      end
     end
 
-    e.observe(obs.residual[c][p], obs.dec[c][p]);
+    e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p]);
 
     // Transmit beats in order of their DATA symbols, zero for an underrun
     if (slot == 0) begin

@@ -7,6 +7,7 @@ interface mz_b2b_if
 ) (
     input logic clk_i
 );
+  wire tx_sym_t      sym     [CHIPS][NUM_PAIRS];
   wire rx_residual_t residual[CHIPS][NUM_PAIRS];
   wire rx_z_t        z       [CHIPS][NUM_PAIRS];
   wire tcs_dec_t     dec     [CHIPS][NUM_PAIRS];

@@ -311,11 +311,30 @@ virtual class mz_b2b_test;
     end
   endtask
 
+  // The settings of every end that the model follows, before the first commit
+  function void configure_model();
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        int mp = e.model_pair;
+        if (mp < 0) continue;
+        mz_model_set_role(mp, c);
+        mz_model_rx_set_gain(mp, e.gain);
+        for (int i = 0; i < NLMS_GEARS; i++) mz_model_ec_set_mu_gear(mp, i, B2B_MU_GEAR[i]);
+        for (int i = 0; i < NLMS_GEAR_LENS; i++) mz_model_ec_set_gear_len(mp, i, B2B_GEAR_LEN[i]);
+        mz_model_rxd_set_ffe(mp, e.ref_tap, e.ref_value, e.ffe_mu);
+        mz_model_rxd_set_dfe(mp, e.dfe_mu);
+        mz_model_float_config(mp);
+      end
+    end
+  endfunction
+
   // Segments 1 to 5 of the startup specification in manual mode
   task bring_up_training();
     int ref_value;
     longint unsigned frame;
 
+    map_model_pairs();
     start();
     load_channel();
     ref_value = reference_value();
@@ -323,6 +342,7 @@ virtual class mz_b2b_test;
       configure_chip(0, ref_value);
       configure_chip(1, ref_value);
     join
+    configure_model();
 
     tb_info($sformatf(
             "segments shortened to %0d, %0d, %0d and %0d symbols, guard %0d, equalizer start %0d",
@@ -358,7 +378,7 @@ virtual class mz_b2b_test;
     commit_both(ST_DATA, ST_DATA);
   endtask
 
-  function void map_decoders();
+  function void map_model_pairs();
     int next = 0;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS && p < B2B_MODEL_PAIRS / B2B_CHIPS; p++) begin

@@ -53,7 +53,6 @@ class mz_b2b_data extends mz_b2b_test;
     real erle[B2B_CHIPS][TB_PAIRS];
     logic [31:0] data;
 
-    map_decoders();
     bring_up_training();
     report_training_erle(erle);
     frames(plan.seg5);
@@ -285,7 +284,6 @@ class mz_b2b_backpressure extends mz_b2b_test;
     logic [31:0] data;
     longint unsigned drops_before[B2B_CHIPS][TB_PAIRS];
 
-    map_decoders();
     bring_up_training();
     report_training_erle(erle);
     frames(plan.seg5);
