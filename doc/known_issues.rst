@@ -111,11 +111,13 @@ Weaknesses found
   canceller's miter failed as it should.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
-- The back-to-back float model takes the residuals that the design forms, so
-  a fault of the front end or echo canceller that the top-level testbench
-  finds is not found by the back-to-back tests. They compare no
-  fixed-point value of the equalizer or decision unit, because the
-  fixed-point receiver model is not yet available.
+- The back-to-back tests compare no fixed-point value of the receive side.
+  The model's floating-point chain takes x(n) from the design's
+  ``tx_shp_sym``, and on pairs 2 and 3 the testbench's float equalizer
+  takes the design's residuals, so there a fault of the front end or echo
+  canceller is not found. Running the fixed-point receiver model in this
+  testbench needs its transmit calls for every end and more than the
+  model's four pairs.
 - The full-duplex ERLE is checked against the ERLE of the final echo
   training, not against a model, and the echo training is shortened to
   6,000 symbols, below the 30,000 of the ERLE target.

@@ -404,14 +404,19 @@ ratio of the echo part, scaled by ``RX_GAIN``, to the residual less the rest.
 Reference
 ~~~~~~~~~
 
-A floating-point equalizer (``dv/b2b/mz_b2b_float.c``) follows the
-receiver specification: a 32-tap T/2 equalizer with the fixed reference tap,
-a 64-tap feedback equalizer on 2-PAM decisions, the modulo slicer in data
-mode, and both LMS updates with the programmed shifts. Its inputs are the
-residuals seen at ``rx_nlms_residual``, and the testbench gives it the
-adaptation flags of every symbol from the states it committed, the segment
-guard and the equalizer start count. Because the far end's precoder is the
-design's, the model needs no precoder of its own.
+The fixed-point model holds four pairs, which are pairs 0 and 1 of each
+chip. For these ends the reference is the model's floating-point receive
+chain (front end, echo canceller, equalizers, slicers), called at slot 47
+of every frame with the two samples that the ADC FIFO reference drained in
+that frame, x(n) and the on flag seen at ``tx_shp_sym`` in slot 40, and the
+state, guard, equalizer start and data mode of the symbol. For pairs 2 and
+3 the reference is a floating-point equalizer of the testbench
+(``dv/b2b/mz_b2b_float.c``): the 32-tap T/2 equalizer with the fixed
+reference tap, the 64-tap feedback equalizer on 2-PAM decisions, the modulo
+slicer in data mode, and both LMS updates, fed with the residuals seen at
+``rx_nlms_residual``. Both references take the adaptation flags of every
+symbol from the states that the testbench committed. Because the far end's
+precoder is the design's, neither needs a precoder of its own.
 
 The slicer input y(n) seen at ``tcs_rx_dec`` in data mode also goes to the
 trellis decoder of the fixed-point model. Its beats enter a reference of the
