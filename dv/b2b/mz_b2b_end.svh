@@ -53,6 +53,29 @@ class mz_b2b_end;
   int x;
   bit x_on;
   real model_e;
+
+  // Fixed-point model of the ends it holds: transmitter, front end, echo
+  // canceller, equalizers and decision unit
+  bit tx_beat_valid;
+  int tx_beat;
+  int tx_bits = 6;
+  longint unsigned preload_frame = '1;
+  int model_x;
+  int model_z;
+  int model_y;
+  int model_a;
+  int model_e_fixed;
+  int model_res[2];
+  int model_dg[2];
+  int model_xf[2];
+  int model_theta;
+  bit z_seen;
+  int z_value;
+  bit xf_seen;
+  int xf_value[2];
+  int residual_dg[2];
+  longint unsigned compared[string];
+  longint unsigned mismatched[string];
   longint drained_echo[$];
   longint drained_other[$];
 
@@ -124,9 +147,99 @@ class mz_b2b_end;
     tx_taken = 0;
     fifo_level = 0;
     mz_b2b_float_reset(chip, pair);
+    z_seen = 0;
+    xf_seen = 0;
+    tx_beat_valid = 0;
+    preload_frame = '1;
     if (model_pair >= 0) begin
       mz_model_vit_reset(model_pair);
       mz_model_float_reset(model_pair);
+      mz_model_set_role(model_pair, chip);
+      mz_model_rxd_enable(model_pair, 1);
+    end
+  endfunction
+
+  // One value against the fixed-point model, counted by name
+  function void compare(string what, longint unsigned n, int seen, int expected);
+    if (!compared.exists(what)) begin
+      compared[what]   = 0;
+      mismatched[what] = 0;
+    end
+    compared[what]++;
+    if (seen == expected) return;
+    mismatched[what]++;
+    tb_error($sformatf("%s symbol %0d: %s %0d, the model gives %0d", label, n, what, seen, expected
+             ));
+  endfunction
+
+  // Symbol n + 1 of the model's transmitter, formed at the boundary that
+  // ends frame n with the state of frame n and the beat taken in it
+  function void model_transmit(longint unsigned n);
+    int dac[4];
+    int tx_data;
+    int beat;
+    if (model_pair < 0) return;
+    if (n == 0) begin
+      mz_model_pair_reset(model_pair);
+      mz_model_tx_symbol(model_pair, ST_IDLE, tx_bits, 0, 0, 0, 0, model_x, dac[0], dac[1], dac[2],
+                         dac[3], tx_data);
+      return;
+    end
+    beat = tx_beat_valid ? tx_beat & ((1 << tx_bits) - 1) : 0;
+    mz_model_tx_symbol(model_pair, state, tx_bits, mz_model_rxd_export_status(model_pair) & 1,
+                       int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
+                       tx_data);
+    if (preload_frame == n) mz_model_pre_load(model_pair);
+  endfunction
+
+  // Receive pass and decision of symbol n in the model, against the design
+  function void model_receive(longint unsigned n);
+    int echo[2];
+    int delta[2];
+    int g;
+    int power;
+    int products;
+    int updates;
+    int acc_sat;
+    int coef_sat;
+    int integ;
+    int rx_data;
+    if (model_pair < 0 || n == 0) return;
+
+    compare("x(n)", n, x, model_x);
+    mz_model_rx_symbol(model_pair, state, d1, d0, int'(adc_started), 0, int'(in_guard(n)), 0,
+                       echo[0], echo[1], model_res[0], model_res[1], model_dg[0], model_dg[1],
+                       delta[0], delta[1], g, power, products, updates, acc_sat, coef_sat);
+    mz_model_rxd_symbol(model_pair, int'(ffe_on), 0, 0, rx_bits, model_z, model_y, model_a,
+                        model_e_fixed, model_xf[0], model_xf[1], model_theta, integ, rx_data);
+    if (state == ST_IDLE) return;
+
+    for (int q = 0; q < 2; q++) begin
+      if (!residual_seen[q]) continue;
+      compare($sformatf("residual_%0d", q), n, residual[q], model_res[q]);
+      compare($sformatf("dg_%0d", q), n, residual_dg[q], model_dg[q]);
+    end
+    if (z_seen) compare("z", n, z_value, model_z);
+    if (dec_seen) begin
+      compare("y", n, dec_y, model_y);
+      compare("a", n, dec_a, model_a);
+      compare("e", n, dec_e, model_e_fixed);
+    end
+    if (xf_seen) begin
+      compare("xf_0", n, xf_value[0], model_xf[0]);
+      compare("xf_1", n, xf_value[1], model_xf[1]);
+    end
+  endfunction
+
+  function void report_model();
+    foreach (compared[what]) begin
+      tb_info($sformatf(
+              "%s: %s compared with the fixed-point model in %0d symbols, %0d differ",
+              label,
+              what,
+              compared[what],
+              mismatched[what]
+              ));
     end
   endfunction
 
@@ -153,6 +266,7 @@ class mz_b2b_end;
 
   // Frame boundary: the state of frame n + 1
   function void boundary(longint unsigned next_frame);
+    model_transmit(next_frame - 1);
     if (pending_state >= 0 && pending_frame == next_frame) begin
       state = pending_state;
       state_since = next_frame;
@@ -215,7 +329,17 @@ class mz_b2b_end;
     end
   endfunction
 
-  function void observe(int slot, tx_sym_t sym, rx_residual_t res, tcs_dec_t dec);
+  function void observe(int slot, tx_sym_t sym, rx_residual_t res, tcs_dec_t dec, rx_z_t z,
+                        rx_xf_t xf);
+    if (z.valid === 1'b1) begin
+      z_seen  = 1;
+      z_value = int'(z.z);
+    end
+    if (xf.valid === 1'b1) begin
+      xf_seen = 1;
+      xf_value[0] = int'(xf.xf0);
+      xf_value[1] = int'(xf.xf1);
+    end
     if (slot == B2B_SYM_SLOT) begin
       x = int'(sym.x);
       x_on = sym.on === 1'b1;
@@ -223,6 +347,7 @@ class mz_b2b_end;
     if (res.valid === 1'b1) begin
       residual_seen[res.phase] = 1;
       residual[res.phase] = int'(res.residual);
+      residual_dg[res.phase] = int'(res.dg);
       if (res.phase == 1'b0) residual0(int'(res.residual));
     end
     if (dec.valid === 1'b1) begin
@@ -244,9 +369,11 @@ class mz_b2b_end;
     int  beat_bits;
     int  growth;
 
-    // Float receive chain of the model on the same ADC samples
-    if (model_pair >= 0) begin
-      mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), x, int'(x_on),
+    // Fixed-point model, then its float receive chain on the same ADC samples
+    // and the model transmitter's x(n)
+    model_receive(n);
+    if (model_pair >= 0 && n != 0) begin
+      mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), model_x, int'(x_on),
                             int'(in_guard(n)), int'(ffe_on), rx_bits, int'(data_mode), model_y,
                             model_e);
     end
@@ -276,6 +403,9 @@ class mz_b2b_end;
       end
     end
     if (phase_on) phases.push_back(phase_word);
+    if (model_pair >= 0 && state != ST_IDLE && n != 0) begin
+      compare("pll_phase_o", n, phase_word, int'(model_theta >>> 16) & 'hFFFF);
+    end
 
     // Decoder of the model on the observed slicer input
     if (data_mode && model_pair >= 0) begin
@@ -287,6 +417,8 @@ class mz_b2b_end;
 
     residual_seen = '{0, 0};
     dec_seen = 0;
+    z_seen = 0;
+    xf_seen = 0;
   endfunction
 
   // Decoded beats enter the receive FIFO at the edge that ends slot 45

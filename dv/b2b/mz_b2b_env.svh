@@ -173,12 +173,13 @@ class mz_b2b_env;
       end
     end
 
-    e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p]);
+    e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p], obs.z[c][p], obs.xf[c][p]);
 
     // Transmit beats in order of their DATA symbols, zero for an underrun
     if (slot == 0) begin
       e.tx_window = 0;
-      e.tx_taken  = 0;
+      e.tx_taken = 0;
+      e.tx_beat_valid = 0;
     end
     if (vif[c].tx_payload_ready_o[p] === 1'b1) begin
       int bits = int'(vif[c].tx_payload_bits_o[p]);
@@ -187,6 +188,8 @@ class mz_b2b_env;
       if (vif[c].tx_payload_valid_i[p] === 1'b1) begin
         e.tx_beats.push_back('{int'(vif[c].tx_payload_data_i[p]) & ((1 << bits) - 1), bits});
         e.tx_taken = 1;
+        e.tx_beat_valid = 1;
+        e.tx_beat = int'(vif[c].tx_payload_data_i[p]);
       end
     end
     if (slot == BEAT_LAST_SLOT && e.tx_window && !e.tx_taken) begin
@@ -252,6 +255,7 @@ class mz_b2b_env;
                    e.extra_dec
                    ));
         end
+        e.report_model();
         if (mz_b2b_dac_gaps(c, p) != 0) begin
           tb_error($sformatf(
                    "%s: %0d DAC strobes off the nominal grid", e.label, mz_b2b_dac_gaps(c, p)));

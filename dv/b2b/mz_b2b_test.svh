@@ -249,6 +249,7 @@ virtual class mz_b2b_test;
       e.ffe_start = plan.ffe_start;
       e.guard = plan.guard;
       e.rx_bits = plan.rx_bits;
+      e.tx_bits = plan.rx_bits;
     end
     read_ok(c, REG_CHIP_CTRL, data);
     check(data[0] == c[0], $sformatf("chip %0d: CHIP_CTRL.ROLE reads %0d", c, data[0]));
@@ -295,6 +296,7 @@ virtual class mz_b2b_test;
   // staging bank and PRE_LOAD
   task load_precoders();
     logic [31:0] data;
+    longint unsigned done_cycle;
     int b;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
@@ -305,20 +307,28 @@ virtual class mz_b2b_test;
           if (b > 32767) b = 32767;
           if (b < -32768) b = -32768;
           write_ok(c, pair_addr(p, WIN_PRE_STAGE + 4 * (k - 1)), 32'(b));
+          if (env.ends[c][p].model_pair >= 0)
+            mz_model_write_pre_stage(env.ends[c][p].model_pair, k, b);
         end
-        write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_PRE_LOAD);
+        write_at(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_PRE_LOAD, done_cycle);
+        env.ends[c][p].preload_frame = frame_of(done_cycle);
       end
     end
   endtask
 
   // The settings of every end that the model follows, before the first commit
   function void configure_model();
+    int shaper[$];
+    read_case(B2B_SHAPER, shaper);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[c][p];
         int mp = e.model_pair;
         if (mp < 0) continue;
-        mz_model_set_role(mp, c);
+        for (int j = 0; j < SHP_WORDS; j++) begin
+          mz_model_write_shp(mp, 0, j, shaper[j]);
+          mz_model_write_shp(mp, 1, j, shaper[j]);
+        end
         mz_model_rx_set_gain(mp, e.gain);
         for (int i = 0; i < NLMS_GEARS; i++) mz_model_ec_set_mu_gear(mp, i, B2B_MU_GEAR[i]);
         for (int i = 0; i < NLMS_GEAR_LENS; i++) mz_model_ec_set_gear_len(mp, i, B2B_GEAR_LEN[i]);
