@@ -111,19 +111,15 @@ Weaknesses found
   canceller's miter failed as it should.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
-- The back-to-back tests compare no fixed-point value of the receive side.
-  The model's floating-point chain takes x(n) from the design's
-  ``tx_shp_sym``, and on pairs 2 and 3 the testbench's float equalizer
-  takes the design's residuals, so there a fault of the front end or echo
-  canceller is not found. Running the fixed-point receiver model in this
-  testbench needs its transmit calls for every end and more than the
-  model's four pairs.
-- The full-duplex ERLE is checked against the ERLE of the final echo
-  training, not against a model, and the echo training is shortened to
-  6,000 symbols, below the 30,000 of the ERLE target.
-- The fixed-point model holds four pairs, so the model's trellis decoder
-  checks the receive beats of pairs 0 and 1 of each chip. Pairs 2 and 3 are
-  checked against the far end's payload only.
+- The back-to-back testbench runs the fixed-point model on pairs 0 and 1 of
+  each chip only, because the model holds four pairs. On pairs 2 and 3 the
+  MSE reference is the testbench's float equalizer, which takes the
+  design's residuals, so there a fault of the front end or echo canceller
+  is not found, and their receive beats are checked against the far end's
+  payload only.
+- The echo training of the back-to-back tests is shortened to 6,000
+  symbols, below the 30,000 of the ERLE target, so their ERLE figures are
+  not the target's.
 - The specification gives no figure for phase wander. The data tests use a
   limit of 4,096 (1/16 symbol) peak to peak over 3,000 DATA symbols.
 - b_1 of the postcursor loop is compared with the float model, not with the

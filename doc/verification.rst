@@ -405,28 +405,38 @@ Reference
 ~~~~~~~~~
 
 The fixed-point model holds four pairs, which are pairs 0 and 1 of each
-chip. For these ends the reference is the model's floating-point receive
-chain (front end, echo canceller, equalizers, slicers), called at slot 47
-of every frame with the two samples that the ADC FIFO reference drained in
-that frame, x(n) and the on flag seen at ``tx_shp_sym`` in slot 40, and the
-state, guard, equalizer start and data mode of the symbol. For pairs 2 and
-3 the reference is a floating-point equalizer of the testbench
-(``dv/b2b/mz_b2b_float.c``): the 32-tap T/2 equalizer with the fixed
-reference tap, the 64-tap feedback equalizer on 2-PAM decisions, the modulo
-slicer in data mode, and both LMS updates, fed with the residuals seen at
-``rx_nlms_residual``. Both references take the adaptation flags of every
-symbol from the states that the testbench committed. Because the far end's
-precoder is the design's, neither needs a precoder of its own.
+chip. For these ends the testbench runs the model in step with the design.
+At the boundary that ends frame n it forms symbol n + 1 in the model's
+transmitter from the state of frame n, the beat taken in frame n and the
+export acknowledge of the model's own deframer, and it applies
+``PRE_LOAD`` after that call. At slot 47 of frame n it makes the receive
+and decision calls of symbol n with the two samples that the ADC FIFO
+reference drained in that frame. It compares x(n) at ``tx_shp_sym``, dg and
+the residual of both phases at ``rx_nlms_residual``, z(n) at ``rx_tcs_z``,
+y(n), a(n) and e(n) at ``tcs_rx_dec``, the filtered symbols at
+``rx_ec_xf`` and ``pll_phase_o`` with the model in every frame from
+SILENCE on, and counts each. The model's floating-point receive chain runs
+beside it on the same samples and the model's x(n), and it is the reference
+of the MSE checks for these ends. The full-duplex ERLE of the model's
+residuals is formed in the same way as the design's.
 
-The slicer input y(n) seen at ``tcs_rx_dec`` in data mode also goes to the
-trellis decoder of the fixed-point model. Its beats enter a reference of the
-16-beat receive FIFO at slot 45 of the frame after the call, and every beat
-that leaves ``rx_payload_data_o`` is compared, with its bit count, against
-that reference. The sink never takes a beat in slot 45, so that the
-reference does not have to choose between a pop and an entry in one cycle.
-The fixed-point model holds four pairs, so the decoder check covers pairs 0
-and 1 of each chip. Every pair's received beats are also compared with the
-far end's accepted transmit beats, at the one offset that lines them up.
+For pairs 2 and 3 the reference of the MSE checks is a floating-point
+equalizer of the testbench (``dv/b2b/mz_b2b_float.c``): the 32-tap T/2
+equalizer with the fixed reference tap, the 64-tap feedback equalizer on
+2-PAM decisions, the modulo slicer in data mode, and both LMS updates, fed
+with the residuals seen at ``rx_nlms_residual``. Because the far end's
+precoder is the design's, neither float reference needs a precoder of its
+own.
+
+In data mode the model's decision unit decodes its own y(n), which is
+compared with the design's, with the model's trellis decoder. Each beat
+that the model gives for a frame enters a reference of the 16-beat receive
+FIFO at slot 45 of that frame, ahead of the beats taken in slots 46 and 47,
+and every beat that leaves ``rx_payload_data_o`` is compared, with its bit
+count, against that reference. The sink never takes a beat in slot 45, so
+that the reference does not have to choose between a pop and an entry in
+one cycle. Every pair's received beats are also compared with the far
+end's accepted transmit beats, at the one offset that lines them up.
 
 Bring-up
 ~~~~~~~~
@@ -470,9 +480,10 @@ Test                      What it checks
                           ``MON_PWR_E`` within 0.5 dB of the model's leaky average
                           with the same shift.
 ``b2b_duplex_short``      Full-duplex training without NEXT. ERLE and slicer MSE over
-                          the last 2,000 DUPLEX_TRAIN symbols, ERLE not more than
-                          1 dB below that of the last 2,000 symbols of the final echo
-                          training, MSE within 0.5 dB of the float model, and the
+                          the last 2,000 DUPLEX_TRAIN symbols, ERLE within 0.1 dB of
+                          the fixed-point model's and not more than 1 dB below that
+                          of the last 2,000 symbols of the final echo training, MSE
+                          within 0.5 dB of the float model, and the
                           slicer input power in every 500-symbol window of
                           DUPLEX_TRAIN at least half that of the first window.
 ``b2b_duplex_medium``     As ``b2b_duplex_short`` on the medium loop
@@ -484,7 +495,9 @@ Test                      What it checks
                           and ``IRQ_STATUS.RX_OVERRUN`` set.
 ========================= =============================================================
 
-The tests are listed in ``dv/b2b/tests.list`` and run in ``make test`` like
+Every test also makes the comparisons with the fixed-point model above in
+every frame. The tests are listed in ``dv/b2b/tests.list`` and run in
+``make test`` like
 every other testbench. A full run is about 20,000 frames. A run of
 ``b2b_data_short`` stopped at the error limit after 16,120 frames took
 107 s on one core, so a full run takes a little under three minutes. To run one by hand, use the simulator script of

@@ -127,20 +127,6 @@ import "DPI-C" function void mz_model_float_symbol(
   output real e
 );
 
-// Trellis decoder of the fixed-point model
-import "DPI-C" function void mz_model_vit_reset(input int pair);
-import "DPI-C" function void mz_model_vit_symbol(
-  input  int pair,
-  input  int y,
-  input  int bits,
-  input  int first,
-  input  int far_master,
-  output int beat_valid,
-  output int beat,
-  output int beat_bits,
-  output int growth
-);
-
 function automatic real b2b_db(real ratio);
   if (ratio <= 0.0) return -999.0;
   return 10.0 * $log10(ratio);

@@ -5,11 +5,6 @@ typedef struct {
   int bits;
 } b2b_beat_t;
 
-typedef struct {
-  longint unsigned frame;
-  b2b_beat_t beat;
-} b2b_entry_t;
-
 class mz_b2b_end;
   int chip;
   int pair;
@@ -100,6 +95,10 @@ class mz_b2b_end;
   real erle_echo;
   real erle_rest;
   longint unsigned erle_samples;
+  longint frame_echo0;
+  longint frame_other0;
+  real model_erle_echo;
+  real model_erle_rest;
   bit power_on;
   real power_sum;
   longint unsigned power_symbols;
@@ -114,7 +113,7 @@ class mz_b2b_end;
   bit tx_taken;
   int tx_window_bits;
   b2b_beat_t rx_beats[$];
-  b2b_entry_t decoded[$];
+  b2b_beat_t late_pops[$];
   b2b_beat_t expected[$];
   int fifo_level;
   longint unsigned drops;
@@ -146,13 +145,13 @@ class mz_b2b_end;
     tx_window = 0;
     tx_taken = 0;
     fifo_level = 0;
+    late_pops.delete();
     mz_b2b_float_reset(chip, pair);
     z_seen = 0;
     xf_seen = 0;
     tx_beat_valid = 0;
     preload_frame = '1;
     if (model_pair >= 0) begin
-      mz_model_vit_reset(model_pair);
       mz_model_float_reset(model_pair);
       mz_model_set_role(model_pair, chip);
       mz_model_rxd_enable(model_pair, 1);
@@ -213,6 +212,15 @@ class mz_b2b_end;
     mz_model_rxd_symbol(model_pair, int'(ffe_on), 0, 0, rx_bits, model_z, model_y, model_a,
                         model_e_fixed, model_xf[0], model_xf[1], model_theta, integ, rx_data);
     if (state == ST_IDLE) return;
+
+    // ERLE of the model's residual_0 on the same sample
+    if (erle_on && adc_started) begin
+      real scale = real'(gain) / 1024.0 / real'(longint'(1) << (B2B_TABLE_SHIFT + B2B_ADC_SHIFT));
+      real echo_part = real'(frame_echo0) * scale;
+      real rest = real'(model_res[0]) - real'(frame_other0) * scale;
+      model_erle_echo += echo_part * echo_part;
+      model_erle_rest += rest * rest;
+    end
 
     for (int q = 0; q < 2; q++) begin
       if (!residual_seen[q]) continue;
@@ -284,7 +292,6 @@ class mz_b2b_end;
       rx_symbols = 0;
     end else if (state != ST_DATA && data_mode) begin
       data_mode = 0;
-      if (model_pair >= 0) mz_model_vit_reset(model_pair);
     end
     if (!adc_started && adc_written >= 4) adc_started = 1;
   endfunction
@@ -306,8 +313,13 @@ class mz_b2b_end;
       echo  = fifo_echo.pop_front();
       other = fifo_other.pop_front();
     end
-    if (newer) d0 = value;
-    else d1 = value;
+    if (newer) begin
+      d0 = value;
+      frame_echo0 = echo;
+      frame_other0 = other;
+    end else begin
+      d1 = value;
+    end
     if (newer) begin
       drained_echo.push_back(echo);
       drained_other.push_back(other);
@@ -364,10 +376,8 @@ class mz_b2b_end;
     real e_design;
     real e_float;
     real model_y;
-    int  beat_valid;
     int  beat;
     int  beat_bits;
-    int  growth;
 
     // Fixed-point model, then its float receive chain on the same ADC samples
     // and the model transmitter's x(n)
@@ -407,12 +417,12 @@ class mz_b2b_end;
       compare("pll_phase_o", n, phase_word, int'(model_theta >>> 16) & 'hFFFF);
     end
 
-    // Decoder of the model on the observed slicer input
-    if (data_mode && model_pair >= 0) begin
-      mz_model_vit_symbol(model_pair, dec_y, rx_bits, int'(rx_symbols == 0), int'(chip == 1),
-                          beat_valid, beat, beat_bits, growth);
-      if (beat_valid != 0) decoded.push_back('{n + 1, '{beat, beat_bits}});
+    // The model's beat entered at slot 45, ahead of the pops of slots 46 and 47
+    if (model_pair >= 0 && n != 0) begin
+      if (mz_model_rxd_beat(model_pair, beat, beat_bits) != 0) beat_entry('{beat, beat_bits});
     end
+    foreach (late_pops[i]) beat_out(late_pops[i].data, late_pops[i].bits);
+    late_pops.delete();
     if (data_mode) rx_symbols++;
 
     residual_seen = '{0, 0};
@@ -421,18 +431,13 @@ class mz_b2b_end;
     xf_seen = 0;
   endfunction
 
-  // Decoded beats enter the receive FIFO at the edge that ends slot 45
-  function void beat_entry(longint unsigned frame, bit popped);
-    int level = fifo_level - int'(popped);
-    while (decoded.size() != 0 && decoded[0].frame == frame) begin
-      b2b_entry_t entry = decoded.pop_front();
-      if (level >= B2B_RX_FIFO_DEPTH) begin
-        drops++;
-      end else begin
-        expected.push_back(entry.beat);
-        level++;
-        fifo_level++;
-      end
+  // A decoded beat that enters the receive FIFO, or is dropped when it is full
+  function void beat_entry(b2b_beat_t beat);
+    if (fifo_level >= B2B_RX_FIFO_DEPTH) begin
+      drops++;
+    end else begin
+      expected.push_back(beat);
+      fifo_level++;
     end
   endfunction
 
@@ -474,12 +479,19 @@ class mz_b2b_end;
     erle_on = 1;
     erle_echo = 0.0;
     erle_rest = 0.0;
+    model_erle_echo = 0.0;
+    model_erle_rest = 0.0;
     erle_samples = 0;
   endfunction
 
   function real erle_db();
     if (erle_samples == 0 || erle_rest <= 0.0) return -999.0;
     return b2b_db(erle_echo / erle_rest);
+  endfunction
+
+  function real model_erle_db();
+    if (model_erle_rest <= 0.0) return -999.0;
+    return b2b_db(model_erle_echo / model_erle_rest);
   endfunction
 
   function real mse_design_db();

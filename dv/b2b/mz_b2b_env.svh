@@ -198,8 +198,12 @@ class mz_b2b_env;
 
     // Receive beats, then the decoder's beats that enter the FIFO
     popped = vif[c].rx_payload_valid_o[p] === 1'b1 && vif[c].rx_payload_ready_i[p] === 1'b1;
-    if (popped) e.beat_out(int'(vif[c].rx_payload_data_o[p]), int'(vif[c].rx_payload_bits_o[p]));
-    if (slot == B2B_BEAT_ENTRY_SLOT) e.beat_entry(frame, 0);
+    if (popped && slot > B2B_BEAT_ENTRY_SLOT) begin
+      e.late_pops.push_back('{int'(vif[c].rx_payload_data_o[p]), int'(vif[c].rx_payload_bits_o[p])
+                            });
+    end else if (popped) begin
+      e.beat_out(int'(vif[c].rx_payload_data_o[p]), int'(vif[c].rx_payload_bits_o[p]));
+    end
   endfunction
 
   // Global reset: the frame timer holds slot 0

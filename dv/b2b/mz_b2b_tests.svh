@@ -6,6 +6,7 @@ localparam int B2B_PAYLOAD_SETTLE = 100;
 localparam int B2B_TRAIN_ERLE_DROP_DB = 1;
 localparam real B2B_POWER_FALL = 0.5;
 localparam real B2B_B1_TOLERANCE = 0.02;
+localparam real B2B_ERLE_TOLERANCE_DB = 0.1;
 
 // Loop settings of the test loop specification
 function automatic b2b_plan_t b2b_default_plan(string loop, bit with_next, int rx_bits);
@@ -224,6 +225,14 @@ class mz_b2b_duplex extends mz_b2b_test;
                 duplex,
                 erle[c][p]
                 ));
+        if (e.model_pair >= 0) begin
+          real model = e.model_erle_db();
+          tb_info($sformatf("%s: full-duplex ERLE of the fixed-point model %.2f dB", e.label, model
+                  ));
+          check(duplex - model <= B2B_ERLE_TOLERANCE_DB && model - duplex <= B2B_ERLE_TOLERANCE_DB,
+                $sformatf(
+                "%s: full-duplex ERLE %.2f dB, the model gives %.2f dB", e.label, duplex, model));
+        end
         check(duplex >= erle[c][p] - B2B_TRAIN_ERLE_DROP_DB, $sformatf(
               "%s: full-duplex ERLE %.2f dB fell more than %0d dB below the training ERLE %.2f dB",
               e.label,
