@@ -45,9 +45,10 @@ not exist yet.
        DATA scrambler.
      - tx_training_export for each role's training sequence.
        b2b_duplex_short, b2b_duplex_medium and b2b_duplex_long: DUPLEX_TRAIN
-       back to back with loop delays inside the span, ERLE against the final
-       echo training, MSE against the floating-point model and the slicer
-       power held. Fails until the equalizer and decision unit are built.
+       back to back with loop delays inside the span, ERLE against the
+       fixed-point model, MSE against the floating-point model and the
+       slicer power held. Fails until the equalizer and decision unit are
+       built.
    * - Ends on separate references drift apart at ppm rates, the echo seen at
        a moving phase outruns the tracking canceller, and the ADC FIFO margin
        runs out.
@@ -140,9 +141,10 @@ not exist yet.
        implement both sources. The equalizer and slicer that feed the
        decision source are not built.
      - b2b_duplex_* and b2b_data_*: DUPLEX_TRAIN and DATA back to back,
-       ERLE and MSE against the floating-point model. Fails until the
-       equalizer and decision unit are built. Planned: the same runs
-       bit-exact against the fixed-point model
+       bit-exact against the fixed-point model on two pairs of each chip,
+       ERLE against the fixed-point model and MSE against the
+       floating-point model. Fails until the equalizer and decision unit
+       are built.
    * - Resetting the pair that disciplines a slave chip's PLL took the other
        pairs down.
      - serious

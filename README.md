@@ -62,9 +62,9 @@ What is built and tested:
   traceback, descrambler), tested on its own and not yet part of the top
   level.
 - Back-to-back testbench: two chips through the test loops' echo, channel
-  and NEXT responses with the sampling phase applied, a floating-point
-  equalizer and the model's trellis decoder as reference. Its tests wait
-  for the receive units and are listed as known failures.
+  and NEXT responses with the sampling phase applied, checked against the
+  fixed-point and floating-point models. Its tests wait for the receive
+  units and are listed as known failures.
 
 The equalizer, timing loop, decision unit, sequencer, snapshots and monitors
 are specified but not built, so pair states are set through `MODE.MANUAL`.
