@@ -66,24 +66,31 @@ Tests that fail
 
 The back-to-back tests are listed in ``dv/tests/known_failures.list``. They
 fail on the present design because the receive units are shells, and each
-is expected to pass once its units are built.
+is expected to pass once its units are built. Up to the start of
+full-duplex training the design already agrees with the fixed-point model
+in every x(n), dg and residual on pairs 0 and 1 of both chips.
 
 ========================= ==========================================================
 Test                      Stimulus, expected and seen
 ========================= ==========================================================
-``b2b_data_short``,       Bring-up to DATA at 3 bits with NEXT. Expected slicer
-``b2b_data_medium``,      pulses in every frame, receive beats and a moving phase
-``b2b_data_long``         word. Seen: the FFE, DFE and timing registers and the DFE
-                          window answer with PSLVERR, no ``tcs_rx_dec`` pulse, no
-                          receive beat, ``pll_phase_o`` stays zero.
-``b2b_postcursor``        Postcursor loop to DFE_EXPORT. Expected b_1 near the float
+Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
+                          guard and monitor registers accept their writes, and
+                          ``pll_phase_o`` follows the model from FAR_TRAIN on
+                          (96 at symbol 180 of slave pair 0 with seed 1). Seen:
+                          PSLVERR on ``RX_FFE_CTRL``, ``RX_FFE_REF``,
+                          ``RX_DFE_CTRL`` and ``SEQ_GUARD``, and ``pll_phase_o``
+                          stays zero.
+``b2b_duplex_*``,         DUPLEX_TRAIN. Expected: slicer pulses in every frame and
+``b2b_data_*``,           residuals equal to the model's. Seen: no ``tcs_rx_dec``
+``b2b_postcursor``        pulse, and the residuals differ from the model from the
+                          end of the guard on, because the decision-directed echo
+                          update gets e(n) = 0.
+``b2b_data_*``,           DATA. Expected: receive beats equal to the model's and
+``b2b_rx_backpressure``   to the far end's payload, and overruns only past the
+                          FIFO depth. Seen: no receive beat.
+``b2b_postcursor``        DFE_EXPORT. Expected: b_1 and ``MON_PWR_E`` near the float
                           model's. Seen: the DFE window and ``MON_PWR_E`` answer
                           with PSLVERR.
-``b2b_duplex_short``,     Full-duplex training. Expected slicer pulses and the
-``b2b_duplex_medium``,    far-end power at the slicer. Seen: no ``tcs_rx_dec``
-``b2b_duplex_long``       pulse, so the MSE and power checks fail.
-``b2b_rx_backpressure``   Sink held for 12 and 40 symbols in DATA. Expected beats
-                          from the decoder and overruns. Seen: no receive beat.
 ========================= ==========================================================
 
 Weaknesses found
