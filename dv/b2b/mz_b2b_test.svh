@@ -24,6 +24,7 @@ localparam int B2B_MU_GEAR[NLMS_GEARS] = '{43690, 21845, 10923, 2731};
 localparam int B2B_GEAR_LEN[NLMS_GEAR_LENS] = '{1536, 1536, 1536};
 localparam real B2B_REF_SHARE = 0.8;
 localparam real B2B_MSE_TOLERANCE_DB = 0.5;
+localparam int B2B_ERLE_WINDOW = 2000;
 
 virtual class mz_b2b_test;
   mz_b2b_env env;
@@ -255,6 +256,12 @@ virtual class mz_b2b_test;
     check(data[0] == c[0], $sformatf("chip %0d: CHIP_CTRL.ROLE reads %0d", c, data[0]));
   endtask
 
+  // Measurement window at the end of a segment: 2,000 symbols, or half of a
+  // segment shortened below 4,000 by a plusarg
+  function int window(int segment);
+    return segment >= 2 * B2B_ERLE_WINDOW ? B2B_ERLE_WINDOW : segment / 2;
+  endfunction
+
   function longint unsigned frame_of(longint unsigned cycle);
     return (cycle - env.frame0_cycle) / TB_SLOTS;
   endfunction
@@ -369,14 +376,14 @@ virtual class mz_b2b_test;
     frames(plan.seg2);
     commit_both(ST_FAR_TRAIN, ST_ECHO_TRAIN);
     final_echo_frame[1] = env.frame;
-    frames(plan.seg3 - 2000);
+    frames(plan.seg3 - window(plan.seg3));
     for (int p = 0; p < TB_PAIRS; p++) env.ends[1][p].start_erle();
-    frames(2000);
+    frames(window(plan.seg3));
     commit_both(ST_ECHO_TRAIN, ST_FAR_TRAIN);
     final_echo_frame[0] = env.frame;
-    frames(plan.seg4 - 2000);
+    frames(plan.seg4 - window(plan.seg4));
     for (int p = 0; p < TB_PAIRS; p++) env.ends[0][p].start_erle();
-    frames(2000);
+    frames(window(plan.seg4));
     commit_both(ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN);
   endtask
 
@@ -404,7 +411,10 @@ virtual class mz_b2b_test;
         mz_b2b_end e = env.ends[c][p];
         erle[c][p] = e.erle_db();
         tb_info($sformatf(
-                "%s: ERLE %.2f dB over the last 2,000 symbols of echo training", e.label, erle[c][p]
+                "%s: ERLE %.2f dB over the last %0d symbols of echo training",
+                e.label,
+                erle[c][p],
+                e.erle_samples
                 ));
         e.erle_on = 0;
       end

@@ -132,11 +132,11 @@ class mz_b2b_postcursor extends mz_b2b_test;
 
     bring_up_training();
     report_training_erle(erle);
-    frames(plan.seg5 - 1000);
+    frames(plan.seg5 - window(plan.seg5) / 2);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) env.ends[c][p].start_mse();
     end
-    frames(1000);
+    frames(window(plan.seg5) / 2);
     check_mse("DUPLEX_TRAIN");
 
     // Feedback taps hold from DFE_EXPORT on, so the reads see one set
@@ -201,14 +201,14 @@ class mz_b2b_duplex extends mz_b2b_test;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) env.ends[c][p].power_on = 1;
     end
-    frames(plan.seg5 - 2000);
+    frames(plan.seg5 - window(plan.seg5));
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         env.ends[c][p].start_erle();
         env.ends[c][p].start_mse();
       end
     end
-    frames(2000);
+    frames(window(plan.seg5));
     check_mse("DUPLEX_TRAIN");
 
     for (int c = 0; c < B2B_CHIPS; c++) begin
