@@ -498,9 +498,9 @@ Test                      What it checks
 Every test also makes the comparisons with the fixed-point model above in
 every frame. The tests are listed in ``dv/b2b/tests.list`` and run in
 ``make test`` like
-every other testbench. A full run is about 20,000 frames. A run of
-``b2b_data_short`` stopped at the error limit after 16,120 frames took
-107 s on one core, so a full run takes a little under three minutes. To run one by hand, use the simulator script of
+every other testbench. A full run is about 20,000 frames. A whole run of
+``b2b_data_short`` on the present design, with the error limit raised so
+that it ran to the end, took 160 s on one core. To run one by hand, use the simulator script of
 ``tools/`` with the file lists ``rtl/mz_rtl.f``, ``rtl/mz_sim_models.f``,
 ``rtl/mz_checkers.f`` and ``dv/b2b/tb.f``, the C sources
 ``dv/model/mz_model.c``, ``dv/b2b/mz_b2b_channel.c`` and
