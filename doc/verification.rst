@@ -488,8 +488,9 @@ Test                      What it checks
                           DUPLEX_TRAIN at least half that of the first window.
 ``b2b_duplex_medium``     As ``b2b_duplex_short`` on the medium loop
 ``b2b_duplex_long``       As ``b2b_duplex_short`` on the long loop
-``b2b_rx_backpressure``   Data mode on the short loop. The sink is held for 12 symbols,
-                          with no beat lost, then for 40 symbols, past the FIFO depth.
+``b2b_rx_backpressure``   Data mode on the short loop. The sink is held from an empty
+                          FIFO for 16 symbols, so that the reference reaches exactly
+                          16 beats with none lost, then for 40 symbols, past the depth.
                           Every beat and its bit count against the FIFO reference,
                           ``CNT_RX_OVERRUN`` equal to the beats the reference drops,
                           and ``IRQ_STATUS.RX_OVERRUN`` set.

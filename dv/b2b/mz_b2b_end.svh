@@ -116,6 +116,7 @@ class mz_b2b_end;
   b2b_beat_t late_pops[$];
   b2b_beat_t expected[$];
   int fifo_level;
+  int max_level;
   longint unsigned drops;
   longint unsigned beat_errors;
   longint unsigned beats_compared;
@@ -438,6 +439,7 @@ class mz_b2b_end;
     end else begin
       expected.push_back(beat);
       fifo_level++;
+      if (fifo_level > max_level) max_level = fifo_level;
     end
   endfunction
 

@@ -269,8 +269,7 @@ endclass
 
 // Receive backpressure below and past the FIFO depth
 class mz_b2b_backpressure extends mz_b2b_test;
-  int short_hold = 12;
-  int long_hold  = 40;
+  int long_hold = 40;
 
   function new(string name, mz_b2b_env env);
     super.new(name, env);
@@ -299,12 +298,38 @@ class mz_b2b_backpressure extends mz_b2b_test;
     bring_up_data();
     frames(200);
 
-    // Below the depth nothing is lost
-    tb_info($sformatf("sink held for %0d symbols", short_hold));
-    hold_sink(short_hold);
+    // Fill the FIFO to its depth from empty: 16 entries with the sink held,
+    // starting just after an entry slot
+    for (int c = 0; c < B2B_CHIPS; c++) env.payload[c].rx_ready_percent = 100;
+    frames(4);
+    to_slot(B2B_BEAT_ENTRY_SLOT + 1);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        check(env.ends[c][p].model_pair < 0 || env.ends[c][p].fifo_level == 0, $sformatf(
+              "testbench: %s receive FIFO reference holds %0d beats before the hold",
+              env.ends[c][p].label,
+              env.ends[c][p].fifo_level
+              ));
+        env.ends[c][p].max_level = 0;
+      end
+    end
+    tb_info($sformatf("sink held for %0d symbols", B2B_RX_FIFO_DEPTH));
+    hold_sink(B2B_RX_FIFO_DEPTH);
+    for (int c = 0; c < B2B_CHIPS; c++) env.payload[c].rx_ready_percent = 70;
     frames(100);
     for (int c = 0; c < B2B_CHIPS; c++) begin
-      for (int p = 0; p < TB_PAIRS; p++) drops_before[c][p] = env.ends[c][p].drops;
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        drops_before[c][p] = e.drops;
+        if (e.model_pair < 0) continue;
+        tb_info($sformatf("%s: receive FIFO reference reached %0d beats", e.label, e.max_level));
+        check(e.max_level == B2B_RX_FIFO_DEPTH, $sformatf(
+              "%s: the receive FIFO reference reached %0d beats, not %0d",
+              e.label,
+              e.max_level,
+              B2B_RX_FIFO_DEPTH
+              ));
+      end
     end
 
     // Past the depth every beat that finds the FIFO full is counted
@@ -318,7 +343,7 @@ class mz_b2b_backpressure extends mz_b2b_test;
         mz_b2b_end e = env.ends[c][p];
         read_ok(c, pair_addr(p, REG_CNT_RX_OVERRUN), data);
         tb_info($sformatf(
-                "%s: CNT_RX_OVERRUN %0d, reference %0d (%0d after the short hold)",
+                "%s: CNT_RX_OVERRUN %0d, reference %0d (%0d after the hold to the depth)",
                 e.label,
                 data,
                 e.drops,
@@ -329,7 +354,7 @@ class mz_b2b_backpressure extends mz_b2b_test;
               "%s: %0d beats dropped with the sink held for %0d",
               e.label,
               drops_before[c][p],
-              short_hold
+              B2B_RX_FIFO_DEPTH
               ));
         check(e.drops >= long_hold - B2B_RX_FIFO_DEPTH - 2, $sformatf(
               "%s: %0d beats dropped with the sink held for %0d", e.label, e.drops, long_hold));
