@@ -118,7 +118,7 @@ static long long convolve(const source_t *source, const table_t *table, long lon
 
   if (source->count == 0 || !table->loaded) return 0;
 
-  /* Skip samples that start after t; the tables are zero there */
+  /* Skip samples that start after t, where the tables are zero */
   distance = t - (source->first_cycle + DAC_PERIOD * newest) * UNITS_PER_CYCLE;
   while (distance < 0 && newest >= 0) {
     newest--;

@@ -1,4 +1,4 @@
-// One pair at one chip: schedule, receive observations and measurements
+// One end of a back-to-back link
 
 typedef struct {
   int data;
@@ -214,7 +214,7 @@ class mz_b2b_end;
                         model_e_fixed, model_xf[0], model_xf[1], model_theta, integ, rx_data);
     if (state == ST_IDLE) return;
 
-    // ERLE of the model's residual_0 on the same sample
+    // Accumulate the ERLE of the model's residual_0 on the same sample
     if (erle_on && adc_started) begin
       real scale = real'(gain) / 1024.0 / real'(longint'(1) << (B2B_TABLE_SHIFT + B2B_ADC_SHIFT));
       real echo_part = real'(frame_echo0) * scale;
@@ -380,8 +380,8 @@ class mz_b2b_end;
     int  beat;
     int  beat_bits;
 
-    // Fixed-point model, then its float receive chain on the same ADC samples
-    // and the model transmitter's x(n)
+    // Run the fixed-point model, then its float chain on the same samples and
+    // the model transmitter's x(n)
     model_receive(n);
     if (model_pair >= 0 && n != 0) begin
       mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), model_x, int'(x_on),
@@ -418,7 +418,7 @@ class mz_b2b_end;
       compare("pll_phase_o", n, phase_word, int'(model_theta >>> 16) & 'hFFFF);
     end
 
-    // The model's beat entered at slot 45, ahead of the pops of slots 46 and 47
+    // Enter the model's beat of slot 45 ahead of the pops of slots 46 and 47
     if (model_pair >= 0 && n != 0) begin
       if (mz_model_rxd_beat(model_pair, beat, beat_bits) != 0) beat_entry('{beat, beat_bits});
     end

@@ -1,4 +1,4 @@
-// Back-to-back environment: two chips, the loop channel and the receive checks
+// Back-to-back environment
 
 class mz_b2b_env;
   virtual mz_tb_if vif[B2B_CHIPS];
@@ -82,7 +82,7 @@ class mz_b2b_env;
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = ends[c][p];
 
-        // Nominal instants of the strobes driven now
+        // Take the nominal instants of the strobes driven now
         if (vif[c].dac_strobe_i[p]) begin
           dac_nominal_drive[c][p] = strobes[c].dac[p].next_nominal - B2B_DAC_PERIOD;
         end
@@ -94,7 +94,7 @@ class mz_b2b_env;
           next = 0;
           if (channel_on) mz_b2b_adc(c, p, nominal, offset, int'(e.with_next), echo, far, next);
 
-          // Noise at the ADC input, then round and saturate
+          // Add noise at the ADC input, then round and saturate
           noise = $dist_normal(e.noise_seed, 0, B2B_NOISE_SD);
           v = ((echo + far + next) >>> B2B_TABLE_SHIFT) + noise;
           v = (v + (1 << (B2B_ADC_SHIFT - 1))) >>> B2B_ADC_SHIFT;
@@ -107,7 +107,7 @@ class mz_b2b_env;
           adc_other_drive[c][p] = far + next;
         end
 
-        // Beat entry edge is kept free of pops, and a test can hold the sink
+        // Keep the beat entry edge free of pops, and hold the sink for a test
         if (rx_hold[c][p] || slot == B2B_BEAT_ENTRY_SLOT) vif[c].rx_payload_ready_i[p] = 1'b0;
       end
     end
@@ -154,7 +154,7 @@ class mz_b2b_env;
     mz_b2b_end e = ends[c][p];
     bit popped;
 
-    // DAC sample shown after the strobe of the last cycle
+    // Record the DAC sample shown after the last cycle's strobe
     if (dac_pending[c][p]) begin
       mz_b2b_dac(c, p, dac_nominal[c][p], sext16(vif[c].dac_data_o[p]));
       dac_pending[c][p] = 0;
@@ -164,7 +164,7 @@ class mz_b2b_env;
       dac_nominal[c][p] = dac_nominal_drive[c][p];
     end
 
-    // ADC FIFO order, from frame 1 when the pair runs
+    // Follow the ADC FIFO order from frame 1, when the pair runs
     if (frame >= 1) begin
       if (e.adc_started && slot == mz_tb_pkg::ADC_DRAIN1_SLOT) e.adc_drain(0);
       if (e.adc_started && slot == mz_tb_pkg::ADC_DRAIN0_SLOT) e.adc_drain(1);
@@ -175,7 +175,7 @@ class mz_b2b_env;
 
     e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p], obs.z[c][p], obs.xf[c][p]);
 
-    // Transmit beats in order of their DATA symbols, zero for an underrun
+    // Record the transmit beats in DATA symbol order, zero for an underrun
     if (slot == 0) begin
       e.tx_window = 0;
       e.tx_taken = 0;
@@ -196,7 +196,7 @@ class mz_b2b_env;
       e.tx_beats.push_back('{0, e.tx_window_bits});
     end
 
-    // Receive beats, then the decoder's beats that enter the FIFO
+    // Compare receive beats, and defer those taken after the entry slot
     popped = vif[c].rx_payload_valid_o[p] === 1'b1 && vif[c].rx_payload_ready_i[p] === 1'b1;
     if (popped && slot > B2B_BEAT_ENTRY_SLOT) begin
       e.late_pops.push_back('{int'(vif[c].rx_payload_data_o[p]), int'(vif[c].rx_payload_bits_o[p])

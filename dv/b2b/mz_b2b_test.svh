@@ -1,4 +1,4 @@
-// Back-to-back test base: bus steps and the manual bring-up
+// Back-to-back test base
 
 typedef struct {
   string loop;
@@ -218,7 +218,7 @@ virtual class mz_b2b_test;
     for (int p = 0; p < TB_PAIRS; p++) begin
       mz_b2b_end e = env.ends[c][p];
 
-      // Test shaper in both banks
+      // Load the test shaper in both banks
       foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK1 + 4 * j), 32'(shaper[j]));
       write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_SHP_SWAP);
     end
@@ -227,7 +227,7 @@ virtual class mz_b2b_test;
       mz_b2b_end e = env.ends[c][p];
       foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
 
-      // Echo canceller steps
+      // Set the echo canceller steps
       write_ok(c, pair_addr(p, REG_RX_GAIN), 32'(plan.gain));
       for (int i = 0; i < NLMS_GEARS; i++) begin
         write_ok(c, pair_addr(p, REG_NLMS_MU_GEAR0 + 4 * i), 32'(B2B_MU_GEAR[i]));
@@ -236,7 +236,7 @@ virtual class mz_b2b_test;
         write_ok(c, pair_addr(p, REG_NLMS_GEAR_LEN0 + 4 * i), 32'(B2B_GEAR_LEN[i]));
       end
 
-      // Receiver and decision unit
+      // Set the receiver and decision unit
       write_ok(c, pair_addr(p, REG_RX_FFE_CTRL), {
                16'(plan.ffe_start), 3'b0, 5'(plan.ffe_mu), 3'b0, 5'(e.ref_tap)});
       write_ok(c, pair_addr(p, REG_RX_FFE_REF), 32'(ref_value));

@@ -94,8 +94,7 @@ class mz_b2b_data extends mz_b2b_test;
   endtask
 endclass
 
-// Large first postcursor: b_1 against the channel and the float model, and
-// the MSE monitor against the float model's leaky average
+// Large first postcursor, with b_1 and the MSE monitor against the float model
 class mz_b2b_postcursor extends mz_b2b_test;
   function new(string name, mz_b2b_env env);
     super.new(name, env);
@@ -139,7 +138,7 @@ class mz_b2b_postcursor extends mz_b2b_test;
     frames(window(plan.seg5) / 2);
     check_mse("DUPLEX_TRAIN");
 
-    // Feedback taps hold from DFE_EXPORT on, so the reads see one set
+    // Read in DFE_EXPORT, where the feedback taps hold, so that the reads see one set
     commit_both(ST_DFE_EXPORT, ST_DFE_EXPORT);
     frames(2);
     for (int c = 0; c < B2B_CHIPS; c++) begin
@@ -332,7 +331,7 @@ class mz_b2b_backpressure extends mz_b2b_test;
       end
     end
 
-    // Past the depth every beat that finds the FIFO full is counted
+    // Hold past the depth, where every beat that finds the FIFO full is counted
     tb_info($sformatf("sink held for %0d symbols", long_hold));
     hold_sink(long_hold);
     frames(100);

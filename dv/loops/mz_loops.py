@@ -318,7 +318,7 @@ def b2b_tables(out_dir):
         folder = os.path.join(out_dir, B2B_DIR, name)
         os.makedirs(folder, exist_ok=True)
 
-        # Echo and channel at every table step
+        # Write the echo and channel at every table step
         for kind, line in (("echo", echo_line), ("channel", channel_line)):
             fixed, kept, _ = table(line, km, f"{kind} {name}")
             write_full_table(
@@ -329,7 +329,7 @@ def b2b_tables(out_dir):
             )
             print(f"mz_loops: b2b {name} {kind}: peak {np.abs(fixed).max()}")
 
-        # NEXT from each sibling pair q into pair p
+        # Write the NEXT of each sibling pair q into pair p
         for pair in range(PAIRS):
             for disturber in range(PAIRS):
                 if disturber == pair:
@@ -346,7 +346,7 @@ def b2b_tables(out_dir):
                 print(f"mz_loops: b2b {name} NEXT {disturber} into {pair}: energy "
                       f"{10 * np.log10(power):.1f} dB against the channel")
 
-    # Channel with a large first postcursor
+    # Write the channel with a large first postcursor
     base = LOOPS[POSTCURSOR_BASE]
     folder = os.path.join(out_dir, B2B_DIR, "postcursor")
     os.makedirs(folder, exist_ok=True)
