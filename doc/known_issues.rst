@@ -129,7 +129,7 @@ Weaknesses found
   not the target's.
 - The specification gives no figure for phase wander. The data tests use a
   limit of 4,096 (1/16 symbol) peak to peak over 3,000 DATA symbols.
-- b_1 of the postcursor loop is compared with the float model, not with the
+- b_1 of the postcursor loop is compared with the models, not with the
   channel's first postcursor (about 0.6). In a run of the float model alone
   on the tables, the T/2 equalizer took part of the postcursor and b_1 ended
   between 0.2 and 0.35.

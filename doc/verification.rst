@@ -475,10 +475,11 @@ Test                      What it checks
 ``b2b_data_medium``       As ``b2b_data_short`` on the medium loop
 ``b2b_data_long``         As ``b2b_data_short`` on the long loop
 ``b2b_postcursor``        Postcursor loop with NEXT. Slicer MSE within 0.5 dB of the
-                          float model over the last 1,000 DUPLEX_TRAIN symbols, b_1
-                          read in DFE_EXPORT within 0.02 of the float model's, and
-                          ``MON_PWR_E`` within 0.5 dB of the model's leaky average
-                          with the same shift.
+                          float model over the last 1,000 DUPLEX_TRAIN symbols. b_1
+                          read in DFE_EXPORT equal to the fixed-point model's on
+                          pairs 0 and 1 and within 0.02 of the float equalizer's on
+                          pairs 2 and 3. ``MON_PWR_E`` within 0.5 dB of the float
+                          model's leaky average with the same shift.
 ``b2b_duplex_short``      Full-duplex training without NEXT. ERLE and slicer MSE over
                           the last 2,000 DUPLEX_TRAIN symbols, ERLE within 0.1 dB of
                           the fixed-point model's and not more than 1 dB below that

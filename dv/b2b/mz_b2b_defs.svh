@@ -23,7 +23,6 @@ localparam real B2B_SLICER_ONE = 32768.0;
 localparam real B2B_DFE_ONE = 2097152.0;
 localparam real B2B_FFE_ONE = 262144.0;
 localparam real B2B_MON_ONE = 1073741824.0;
-localparam int B2B_FFE_TAPS = 32;
 localparam int B2B_DFE_TAPS = 64;
 localparam int B2B_RX_FIFO_DEPTH = 16;
 localparam int B2B_TRACEBACK = 48;
@@ -35,8 +34,6 @@ localparam int B2B_SYM_SLOT = 40;
 localparam int unsigned REG_RX_FFE_CTRL = 'h148;
 localparam int unsigned REG_RX_FFE_REF = 'h14C;
 localparam int unsigned REG_RX_DFE_CTRL = 'h150;
-localparam int unsigned REG_RX_TIMING = 'h154;
-localparam int unsigned REG_MON_CTRL = 'h180;
 localparam int unsigned REG_MON_PWR_E = 'h18C;
 localparam int unsigned REG_SEQ_GUARD = 'h1D4;
 localparam int unsigned B2B_SHP_BANK0 = 'h0A00;
@@ -93,10 +90,6 @@ import "DPI-C" function void mz_b2b_float_symbol(
   input int dfe_mu_shift,
   input int data_mode,
   input int bits
-);
-import "DPI-C" function real mz_b2b_float_y(
-  input int chip,
-  input int pair
 );
 import "DPI-C" function real mz_b2b_float_e(
   input int chip,

@@ -1,6 +1,5 @@
 /* Floating-point equalizer and slicer */
 #include <math.h>
-#include <stdio.h>
 #include <string.h>
 
 #define CHIPS 2
@@ -11,7 +10,6 @@
 #define RESIDUAL_ONE 262144.0
 #define FFE_ONE 262144.0
 #define DFE_ONE 2097152.0
-#define SLICER_ONE 32768.0
 
 typedef struct {
   double residual0[FFE_SPAN];
@@ -28,11 +26,6 @@ static receiver_t receivers[CHIPS][PAIRS];
 
 void mz_b2b_float_reset(int chip, int pair) {
   memset(&receivers[chip][pair], 0, sizeof(receiver_t));
-}
-
-/* Start the feedback taps from a loaded set, as after a snapshot write */
-void mz_b2b_float_set_dfe(int chip, int pair, int tap, int value) {
-  receivers[chip][pair].dfe[tap] = value / DFE_ONE;
 }
 
 /*
@@ -92,18 +85,10 @@ void mz_b2b_float_symbol(int chip, int pair, int residual0, int residual1, int r
   rx->decision[1] = data_mode ? 0.0 : rx->a;
 }
 
-double mz_b2b_float_y(int chip, int pair) {
-  return receivers[chip][pair].y;
-}
-
 double mz_b2b_float_e(int chip, int pair) {
   return receivers[chip][pair].e;
 }
 
 double mz_b2b_float_dfe(int chip, int pair, int tap) {
   return receivers[chip][pair].dfe[tap];
-}
-
-double mz_b2b_float_ffe(int chip, int pair, int tap) {
-  return receivers[chip][pair].ffe[tap];
 }

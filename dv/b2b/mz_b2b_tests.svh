@@ -151,9 +151,22 @@ class mz_b2b_postcursor extends mz_b2b_test;
         b1 = real'(int'(signed'(data[23:0]))) / B2B_DFE_ONE;
         tb_info($sformatf(
                 "%s: b_1 %.4f, float model %.4f, channel %.4f", e.label, b1, model, channel));
-        check(b1 - model <= B2B_B1_TOLERANCE && model - b1 <= B2B_B1_TOLERANCE, $sformatf(
+
+        // Compare exactly where the fixed-point model runs, else with the float model
+        if (e.model_pair >= 0) begin
+          int exact = mz_model_rxd_dfe(e.model_pair, 1);
+          check(int'(signed'(data[23:0])) == exact, $sformatf(
+                "%s: b_1 reads %0d, the fixed-point model gives %0d",
+                e.label,
+                int'(signed'(data[23:0])),
+                exact
+                ));
+        end else begin
+          check(
+              b1 - model <= B2B_B1_TOLERANCE && model - b1 <= B2B_B1_TOLERANCE, $sformatf(
               "%s: b_1 %.4f, float model %.4f, tolerance %.2f", e.label, b1, model, B2B_B1_TOLERANCE
               ));
+        end
 
         read_ok(c, pair_addr(p, REG_MON_PWR_E), data);
         monitor = real'(data) / B2B_MON_ONE;
