@@ -498,7 +498,9 @@ Test                      What it checks
 ========================= =============================================================
 
 Every test also makes the comparisons with the fixed-point model above in
-every frame. The tests are listed in ``dv/b2b/tests.list`` and run in
+every frame, and on pairs 0 and 1 it checks the ERLE over the last 2,000
+symbols of each end's final echo training against the model's, within
+0.1 dB. The tests are listed in ``dv/b2b/tests.list`` and run in
 ``make test`` like every other testbench. A full run is about 20,000 frames. A whole run of
 ``b2b_data_short`` on the present design, with the error limit raised so
 that it ran to the end, took 160 s on one core. To run one by hand, use the simulator script of

@@ -25,6 +25,7 @@ localparam int B2B_GEAR_LEN[NLMS_GEAR_LENS] = '{1536, 1536, 1536};
 localparam real B2B_REF_SHARE = 0.8;
 localparam real B2B_MSE_TOLERANCE_DB = 0.5;
 localparam int B2B_ERLE_WINDOW = 2000;
+localparam real B2B_ERLE_TOLERANCE_DB = 0.1;
 
 virtual class mz_b2b_test;
   mz_b2b_env env;
@@ -379,11 +380,13 @@ virtual class mz_b2b_test;
     frames(plan.seg3 - window(plan.seg3));
     for (int p = 0; p < TB_PAIRS; p++) env.ends[1][p].start_erle();
     frames(window(plan.seg3));
+    for (int p = 0; p < TB_PAIRS; p++) env.ends[1][p].erle_on = 0;
     commit_both(ST_ECHO_TRAIN, ST_FAR_TRAIN);
     final_echo_frame[0] = env.frame;
     frames(plan.seg4 - window(plan.seg4));
     for (int p = 0; p < TB_PAIRS; p++) env.ends[0][p].start_erle();
     frames(window(plan.seg4));
+    for (int p = 0; p < TB_PAIRS; p++) env.ends[0][p].erle_on = 0;
     commit_both(ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN);
   endtask
 
@@ -416,7 +419,16 @@ virtual class mz_b2b_test;
                 erle[c][p],
                 e.erle_samples
                 ));
-        e.erle_on = 0;
+        if (e.model_pair >= 0) begin
+          real model = e.model_erle_db();
+          tb_info($sformatf("%s: ERLE of the fixed-point model %.2f dB", e.label, model));
+          check(
+              erle[c][p] - model <= B2B_ERLE_TOLERANCE_DB &&
+                model - erle[c][p] <= B2B_ERLE_TOLERANCE_DB,
+              $sformatf(
+              "%s: echo training ERLE %.2f dB, the model gives %.2f dB", e.label, erle[c][p], model
+              ));
+        end
       end
     end
   endfunction

@@ -6,7 +6,6 @@ localparam int B2B_PAYLOAD_SETTLE = 100;
 localparam int B2B_TRAIN_ERLE_DROP_DB = 1;
 localparam real B2B_POWER_FALL = 0.5;
 localparam real B2B_B1_TOLERANCE = 0.02;
-localparam real B2B_ERLE_TOLERANCE_DB = 0.1;
 
 // Loop settings of the test loop specification
 function automatic b2b_plan_t b2b_default_plan(string loop, bit with_next, int rx_bits);
