@@ -36,6 +36,21 @@ Loss of far-end signal                       Needs the receiver. The timing refe
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
+Failing tests
+-------------
+
+======================== ==========================================================
+Test                     Reason
+======================== ==========================================================
+``rx_decision_echo``     The equalizer, timing loop and decision unit are shells
+                         whose outputs are zero. The decision scoreboard sees no z,
+                         decision, error, filtered-symbol or growth pulse, a phase
+                         word of zero where the model's Theta has moved, no receive
+                         beat, and the FFE and DFE windows answer with an error. The
+                         echo estimates then differ from the model too, because the
+                         model's decision deltas use its own e(n).
+======================== ==========================================================
+
 Targets not met
 ---------------
 
@@ -84,5 +99,28 @@ Weaknesses found
 - The equivalence proof of mutant m021 (receiver front end) has not been
   shown to fail on a planted fault of its own. The same check on the echo
   canceller's miter failed as it should.
+- The receiver specification defines sigma(n - k) as +1 for a(n - k) = +0.5
+  and -1 otherwise. The model takes this literally for every past decision,
+  so in the 64 symbols after data mode ends a tentative decision other than
+  +0.5 counts as -1, and so does the zero history after a reset. A design
+  that keeps only the sign of a would differ there.
+- The model's sync search compares the last 32 descrambled bits, which can
+  include bits received before the pair entered DFE_EXPORT. The
+  specification does not say whether that window is cleared at the entry.
+- After ``FAR_MARKER`` the model leaves the deframer in POSITION and stops
+  it. The specification does not give the ``DEFRAMER`` field after the
+  marker.
+- With ``RX_TIMING.I_EN`` clear the model forces I(n) to zero rather than
+  holding it.
+- The export bank load at the boundary into DFE_EXPORT takes the feedback
+  taps as they are at that boundary, before the update with the last
+  DUPLEX_TRAIN error, which is written in slots 0 to 7 of the first
+  DFE_EXPORT frame. The model gives that value when read after the decision
+  call of the last DUPLEX_TRAIN frame.
+- The model applies an FFE or DFE window write at once. It is exact for a
+  write that completes in slots 36 to 47, after both sums of the frame. The
+  specification does not say which sum sees a write in slots 11 to 35.
+- The floating-point model leaves out snapshots, so the data-mode MSE figure
+  must be measured without them.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.

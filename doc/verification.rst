@@ -101,8 +101,10 @@ Slave chip, after the change of role         ``pll_ref_pair_o`` is ``REF_PAIR``.
                                              commit
 ``TX_DATA_INDEX``                            Within one below and two above the index of the
                                              last DATA symbol sent (checked in ``apb_regs``)
-``pll_phase_o``                              Checked to be zero in reset and in IDLE only
-DFE and FFE windows                          Not checked (units not built)
+``pll_phase_o``                              Checked to be zero in reset and in IDLE, and in
+                                             every cycle where the decision scoreboard runs
+DFE and FFE windows                          Checked by the decision scoreboard for reads that
+                                             complete in slots 11 to 47, not in slots 0 to 10
 Adaptive registers of units not built        Mapped, not checked (``SEQ_*``, ``SNAP_SEL``,
                                              ``EXPORT_STATUS``, the receiver's and the
                                              monitors' registers)
@@ -198,6 +200,46 @@ separately, and reports 10 log10 of their ratio. The two sums must be equal
 in every window. A test result uses the ratio of the sums over the last five
 windows.
 
+Decision side
+~~~~~~~~~~~~~
+
+A test can also run the decision scoreboard (``mz_tb_rxd_ref``) on a pair.
+It then enables the model's decision call (``mz_model_rxd_symbol``), which
+the testbench makes in slot 47 right after the receive call of the same
+frame. From then on the model forms e(n) with its own slicer and hands it,
+with the filtered symbols, to the echo canceller's model, so the decision
+deltas of pass n + 1 use e(n). The model applies the equalizer and feedback
+updates with e(n - 1) at the start of the call for n, so its taps after that
+call are the ones that form z(n) and y(n).
+
+The scoreboard reads these further wires of ``mz_pair`` and the ports:
+
+========================== ================ ===============================================
+Signal                     Type             Compared with the model
+========================== ================ ===============================================
+``rx_tcs_z``               ``rx_z_t``       every z(n), in order
+``tcs_rx_dec``             ``tcs_dec_t``    every y(n), a(n) and e(n), in order
+``tcs_nlms_err``           ``tcs_err_t``    every e(n), in order
+``rx_ec_xf``               ``rx_xf_t``      every xf_0(n) and xf_1(n), in order
+``tcs_tx_pre_wr``          ``pre_wr_t``     every staging write with its tap, in order
+``tcs_tx_dfe_export``      64 x 16 bits     sat16((b_k + 2^7) >> 8) of every tap in slot 46
+``tcs_status_o``           ``tcs_status_t`` ``rx_data`` and ``rx_data_index`` in slot 40,
+                                            the export flags, deframer and far rate in
+                                            slot 47
+``tcs_event_o``            ``tcs_event_t``  every growth and every export event, in order
+``pll_phase_o``            port             bits 31:16 of Theta(n) from slot 45 of frame n
+                                            to slot 44 of frame n + 1, zero in reset
+``rx_payload_*``           ports            every beat leaving with its bit count, in
+                                            order, and valid in slots 0 to 44
+========================== ================ ===============================================
+
+The receive FIFO is followed with the model's beats. A beat enters at the
+edge that ends slot 45, and it is dropped as an overrun if the FIFO is full
+in that cycle before that cycle's pop. FFE and DFE window reads of a frame
+are compared with the model's taps after the decision call of that frame.
+The scoreboard has no sequencer or snapshot of its own, so the top-level
+tests run with the equalizer not started and no snapshot in force.
+
 Test plan
 ---------
 
@@ -290,6 +332,13 @@ Test                         What it checks                                     
                              pair. An access right after a pair reset request completes
                              at once with PSLVERR, and reads after the reset return
                              zero.
+``rx_decision_echo``         All four pairs on the short loop's echo path in manual     Equalizer, timing loop, training and
+                             ECHO_TRAIN for 6,000 symbols, DUPLEX_TRAIN for 3,000 and   data-mode slicers, trellis decoder,
+                             DATA for 3,000 at 3 to 6 bits. With no far end, the        receive FIFO, phase word, FFE and DFE
+                             decisions follow the residual noise. Every observation     windows, bit-exact at every symbol
+                             point of the decision scoreboard compared, random FFE and
+                             DFE window reads every 97 frames. Fails unless every
+                             decision, growth and beat has been compared.
 ``pll_ref_failover``         Slave chip with every pair in manual DATA. The             Reference selection on a slave chip,
                              ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
                              47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair
