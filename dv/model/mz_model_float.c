@@ -88,7 +88,8 @@ static double float_front_end(float_model *f, int sample, int started) {
   double w = s - f->dc / (1 << DC_SAMPLE_SHIFT);
 
   if (started) {
-    f->dc += (s * (1 << DC_SAMPLE_SHIFT) - f->dc) / float_power2(f->echo.dc_shift);
+    f->dc += (s * (1 << DC_SAMPLE_SHIFT) - f->dc) /
+             float_power2(f->echo.dc_shift);
   }
   return w * f->echo.rx_gain / (1 << DG_SHIFT);
 }
@@ -201,7 +202,8 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
     }
   }
   if (f->dfe_adapt) {
-    double step = f->e_last * (1 << RXD_DFE_STEP_SCALE) / float_power2(c->dfe_mu);
+    double step =
+        f->e_last * (1 << RXD_DFE_STEP_SCALE) / float_power2(c->dfe_mu);
     for (k = 1; k <= PRE_TAPS; k++) {
       f->dfe[k - 1] += float_sigma(f->decisions[k]) * step;
     }

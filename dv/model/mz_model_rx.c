@@ -473,11 +473,9 @@ void mz_model_rxd_symbol(int pair, int ffe_on, int snap_ffe, int snap_dfe,
     *a = rxd_tentative(*y, rx_bits);
     *e = *y - *a;
   } else {
-    int64_t feedback = rxd_feedback(r);
-    *y = (int)sat_signed(
-        (int64_t)*z - mz_model_asr64(feedback + ((int64_t)1 << (RXD_S_SHIFT - 1)),
-                                     RXD_S_SHIFT),
-        RXD_Y_BITS);
+    int64_t feedback = mz_model_asr64(
+        rxd_feedback(r) + ((int64_t)1 << (RXD_S_SHIFT - 1)), RXD_S_SHIFT);
+    *y = (int)sat_signed((int64_t)*z - feedback, RXD_Y_BITS);
     *a = *y >= 0 ? RXD_HALF : -RXD_HALF;
     *e = (int)sat_signed((int64_t)*y - *a, ERR_BITS);
   }

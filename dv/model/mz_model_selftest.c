@@ -2196,7 +2196,8 @@ static void test_rx_timing(void) {
   int n;
 
   group("timing detector and loop");
-  check("m of a rising pulse", mz_model_rx_detector(RX_HALF, 20000, RX_HALF, 12000),
+  check("m of a rising pulse",
+        mz_model_rx_detector(RX_HALF, 20000, RX_HALF, 12000),
         (int)(((int64_t)RX_HALF * 20000 - (int64_t)RX_HALF * 12000 + 65536) >>
               17));
   check("m rounds half up", mz_model_rx_detector(1, 65536, 0, 0), 1);
@@ -2277,7 +2278,8 @@ static void test_rx_updates(void) {
   int j;
   int k;
 
-  group("equalizer and feedback LMS, feedback sum, filtered symbols and e(n) to the echo model");
+  group("equalizer and feedback LMS, feedback sum, filtered symbols, and e(n)"
+        " into the echo model");
   mz_model_init(4);
   memset(res0, 0, sizeof(res0));
   memset(res1, 0, sizeof(res1));
@@ -2313,10 +2315,9 @@ static void test_rx_updates(void) {
       for (j = 0; j < 32; j++) {
         int u = j % 2 ? res1[j / 2] : res0[j / 2];
         if (j == 10) continue;
-        ffe[j] = (int)clamp(ffe[j] - floor_shift((int64_t)e_last * u +
-                                                     ((int64_t)1 << (shift - 1)),
-                                                 shift),
-                            -(1 << 23), (1 << 23) - 1);
+        int64_t step = floor_shift(
+            (int64_t)e_last * u + ((int64_t)1 << (shift - 1)), shift);
+        ffe[j] = (int)clamp(ffe[j] - step, -(1 << 23), (1 << 23) - 1);
       }
     }
     if (adapt_last && !snap_dfe) {
@@ -2389,7 +2390,8 @@ static void test_rx_updates(void) {
   mz_model_rxd_write_dfe(0, 6, -129);
   mz_model_rxd_write_dfe(0, 7, 0x1FFFFFF);
   mz_model_rxd_write_ffe(0, 3, 0xFFFFFF);
-  check("export of b = 2^23 - 1 saturates", mz_model_rxd_export_tap(0, 1), 32767);
+  check("export of b = 2^23 - 1 saturates", mz_model_rxd_export_tap(0, 1),
+        32767);
   check("export of b = -2^23", mz_model_rxd_export_tap(0, 2), -32768);
   check("export of b = 127", mz_model_rxd_export_tap(0, 3), 0);
   check("export of b = 128 rounds up", mz_model_rxd_export_tap(0, 4), 1);
@@ -2421,7 +2423,8 @@ static void test_rx_dfe_converges(void) {
   for (n = 0; n < 4000; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_FAR_TRAIN, 0);
 
   /* 0.25 is 2^19 in Q2.21 */
-  sprintf(name, "b_1 within 2^-12 of 0.25 (b_1 = %d)", mz_model_rxd_dfe(l.near, 1));
+  sprintf(name, "b_1 within 2^-12 of 0.25 (b_1 = %d)",
+          mz_model_rxd_dfe(l.near, 1));
   check(name, abs_diff(mz_model_rxd_dfe(l.near, 1), 1 << 19) <= 512, 1);
   for (k = 2; k <= 64; k++) {
     int b = abs_diff(mz_model_rxd_dfe(l.near, k), 0);
@@ -2717,13 +2720,15 @@ static void test_rx_float(void) {
   float_mse = mz_model_float_mse(near, &float_count);
   gap = db_of(fixed_sum / fixed_count) - db_of(float_mse);
   printf("  largest |y| difference in DUPLEX_TRAIN %.6f\n", worst_training);
-  printf("  data-mode slicer MSE %.2f dB fixed, %.2f dB floating point, over %d symbols\n",
+  printf("  data-mode slicer MSE %.2f dB fixed, %.2f dB floating point, "
+         "over %d symbols\n",
          db_of(fixed_sum / fixed_count), db_of(float_mse), float_count);
   check("float chain counts the same data symbols", float_count, fixed_count);
   sprintf(name, "training y of the two chains within 2^-10 (%.6f)",
           worst_training);
   check(name, worst_training < 1.0 / 1024, 1);
-  sprintf(name, "fixed-point MSE within 0.5 dB of floating point (%.2f dB)", gap);
+  sprintf(name, "fixed-point MSE within 0.5 dB of floating point (%.2f dB)",
+          gap);
   check(name, gap < 0.5, 1);
 }
 

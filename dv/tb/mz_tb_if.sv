@@ -46,7 +46,7 @@ interface mz_tb_if
   wire tcs_err_t                                    obs_err            [NUM_PAIRS];
   wire rx_xf_t                                      obs_xf             [NUM_PAIRS];
   wire pre_wr_t                                     obs_pre_wr         [NUM_PAIRS];
-  wire pre_coef_t     [DFE_TAPS-1:0]                obs_dfe_export     [NUM_PAIRS];
+  wire pre_coef_t     [ DFE_TAPS-1:0]               obs_dfe_export     [NUM_PAIRS];
   wire tcs_status_t                                 obs_tcs_status     [NUM_PAIRS];
   wire tcs_event_t                                  obs_tcs_event      [NUM_PAIRS];
 endinterface

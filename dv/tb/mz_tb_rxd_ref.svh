@@ -5,11 +5,11 @@ import "DPI-C" function void mz_model_rxd_enable(
   input int enable
 );
 import "DPI-C" function void mz_model_rxd_symbol(
-  input int pair,
-  input int ffe_on,
-  input int snap_ffe,
-  input int snap_dfe,
-  input int rx_bits,
+  input  int pair,
+  input  int ffe_on,
+  input  int snap_ffe,
+  input  int snap_dfe,
+  input  int rx_bits,
   output int z,
   output int y,
   output int a,
@@ -38,16 +38,16 @@ import "DPI-C" function void mz_model_rxd_set_timing(
 );
 import "DPI-C" function int mz_model_rxd_data_index(input int pair);
 import "DPI-C" function int mz_model_rxd_beat(
-  input int pair,
+  input  int pair,
   output int beat,
   output int bits
 );
 import "DPI-C" function int mz_model_rxd_growth(
-  input int pair,
+  input  int pair,
   output int growth
 );
 import "DPI-C" function int mz_model_rxd_pre_wr(
-  input int pair,
+  input  int pair,
   output int tap,
   output int value
 );
@@ -280,8 +280,11 @@ class mz_tb_rxd_ref;
     if (in_reset) begin
       if (obs.phase !== '0 || obs.rx_valid !== 1'b0) begin
         tb_error($sformatf(
-                 "pair %0d: in reset, pll_phase_o 0x%04h and rx_payload_valid_o %b", pair,
-                 obs.phase, obs.rx_valid));
+                 "pair %0d: in reset, pll_phase_o 0x%04h and rx_payload_valid_o %b",
+                 pair,
+                 obs.phase,
+                 obs.rx_valid
+                 ));
       end
       return;
     end
@@ -384,8 +387,7 @@ class mz_tb_rxd_ref;
 
   // FFE or DFE window read that completed in a slot of a frame; tap is 0 to
   // 31 for the FFE and 1 to 64 for the DFE
-  function void window_read(bit dfe, int tap, longint unsigned frame, int slot,
-                            logic [31:0] data);
+  function void window_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data);
     mz_tb_rxd_read_t rd;
     if (!enabled) return;
     if (slot < RXD_WINDOW_FIRST_SLOT) begin
@@ -417,13 +419,14 @@ class mz_tb_rxd_ref;
     push_expected(RXD_STREAM_DEC, longint'(y) | (longint'(a) << 24), e, frame);
     push_expected(RXD_STREAM_ERR, e, 0, frame);
     push_expected(RXD_STREAM_XF, xf0, xf1, frame);
-    if (mz_model_rxd_pre_wr(pair, tap, value) != 0) push_expected(RXD_STREAM_PRE_WR, tap, value, frame);
+    if (mz_model_rxd_pre_wr(pair, tap, value) != 0)
+      push_expected(RXD_STREAM_PRE_WR, tap, value, frame);
     if (mz_model_rxd_growth(pair, growth) != 0) push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
     events = mz_model_rxd_events(pair);
     if (events != 0) begin
       push_expected(RXD_STREAM_EXPORT, events,
-                    (events & RXD_EVENT_RATE) != 0 ? (mz_model_rxd_export_status(pair) >> 8) & 7 :
-                    0, frame);
+                    (events & RXD_EVENT_RATE) != 0 ? (mz_model_rxd_export_status(pair
+                    ) >> 8) & 7 : 0, frame);
     end
 
     // Beat entering the FIFO in slot 45 of this frame
@@ -438,7 +441,7 @@ class mz_tb_rxd_ref;
     pops_after_entry = 0;
 
     // Phase word of this frame and the words that waited for it
-    phase_of[frame] = PHASE_W'(theta >>> 16);
+    phase_of[frame]  = PHASE_W'(theta >>> 16);
     if (phase_of.exists(frame - 2)) phase_of.delete(frame - 2);
     foreach (phase_seen[i]) begin
       longint unsigned from = phase_seen[i].slot >= RXD_PHASE_SLOT ? phase_seen[i].frame :
@@ -519,7 +522,9 @@ class mz_tb_rxd_ref;
                    frame,
                    k,
                    export_seen[k-1],
-                   mz_model_rxd_export_tap(pair, k)
+                   mz_model_rxd_export_tap(
+                       pair, k
+                   )
                    ));
           break;
         end

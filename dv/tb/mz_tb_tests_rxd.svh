@@ -45,13 +45,13 @@ class mz_tb_rx_decision_echo extends mz_tb_ec_test;
     for (int p = 0; p < TB_PAIRS; p++) configure(p, 'h2000);
 
     enter_all(ST_ECHO_TRAIN);
-    tb_info($sformatf("ECHO_TRAIN from frame %0d for %0d symbols", state_frame[0],
-                      RXD_ECHO_SYMBOLS));
+    tb_info($sformatf("ECHO_TRAIN from frame %0d for %0d symbols", state_frame[0], RXD_ECHO_SYMBOLS
+            ));
     run_reading(RXD_ECHO_SYMBOLS);
 
     enter_all(ST_DUPLEX_TRAIN);
-    tb_info($sformatf("DUPLEX_TRAIN from frame %0d for %0d symbols", state_frame[0],
-                      RXD_DUPLEX_SYMBOLS));
+    tb_info($sformatf(
+            "DUPLEX_TRAIN from frame %0d for %0d symbols", state_frame[0], RXD_DUPLEX_SYMBOLS));
     run_reading(RXD_DUPLEX_SYMBOLS);
 
     for (int p = 0; p < TB_PAIRS; p++) set_rate(p, 3 + p, 3 + p);
@@ -64,11 +64,17 @@ class mz_tb_rx_decision_echo extends mz_tb_ec_test;
       mz_tb_rxd_ref rxd = env.pairs[p].rxd;
       longint unsigned frames_run = env.frame - 2;
       check(rxd.compared[RXD_STREAM_DEC] + RXD_BACKLOG_LIMIT >= frames_run, $sformatf(
-            "pair %0d: only %0d decisions compared over %0d frames", p,
-            rxd.compared[RXD_STREAM_DEC], frames_run));
+            "pair %0d: only %0d decisions compared over %0d frames",
+            p,
+            rxd.compared[RXD_STREAM_DEC],
+            frames_run
+            ));
       check(rxd.compared[RXD_STREAM_GROWTH] + RXD_BACKLOG_LIMIT >= symbols, $sformatf(
-            "pair %0d: only %0d metric growths compared over %0d DATA symbols", p,
-            rxd.compared[RXD_STREAM_GROWTH], symbols));
+            "pair %0d: only %0d metric growths compared over %0d DATA symbols",
+            p,
+            rxd.compared[RXD_STREAM_GROWTH],
+            symbols
+            ));
       check(rxd.compared[RXD_STREAM_BEAT] + 2 * RXD_FIFO_DEPTH >= symbols - 48, $sformatf(
             "pair %0d: only %0d payload beats compared", p, rxd.compared[RXD_STREAM_BEAT]));
       check(rxd.reads_checked > 0, $sformatf("pair %0d: no window read checked", p));
