@@ -2732,6 +2732,26 @@ static void test_rx_float(void) {
   check(name, gap < 0.5, 1);
 }
 
+
+static void test_rx_refusals(void) {
+  int before;
+
+  group("decision calls out of order are refused");
+  mz_model_init(2);
+  before = mz_model_error_count();
+  fprintf(stderr, "(the next four errors are expected)\n");
+  send(0, ST_IDLE, 5, 0, 0, 0, 0);
+  receive(0, ST_IDLE, 0, 0, 1, 0, 0, 0);
+  decide(0, 0, 0, 0, 5);
+  mz_model_rxd_enable(0, 1);
+  decide(0, 0, 0, 0, 5);
+  send(0, ST_IDLE, 5, 0, 0, 0, 0);
+  receive(0, ST_IDLE, 0, 0, 1, 0, 0, 0);
+  decide(0, 0, 0, 0, 7);
+  mz_model_rxd_set_dfe(0, 21);
+  check("four refused calls", mz_model_error_count() - before, 4);
+}
+
 int main(void) {
   int refused;
 
@@ -2771,6 +2791,7 @@ int main(void) {
   test_rx_float();
   check("no call refused in the receiver checks", mz_model_error_count(),
         refused);
+  test_rx_refusals();
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
