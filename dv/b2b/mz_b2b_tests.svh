@@ -148,12 +148,17 @@ class mz_b2b_postcursor extends mz_b2b_test;
         real monitor;
         read_ok(c, pair_addr(p, WIN_DFE), data);
         b1 = real'(int'(signed'(data[23:0]))) / B2B_DFE_ONE;
-        tb_info($sformatf(
-                "%s: b_1 %.4f, float model %.4f, channel %.4f", e.label, b1, model, channel));
 
         // Compare exactly where the fixed-point model runs, else with the float model
         if (e.model_pair >= 0) begin
           int exact = mz_model_rxd_dfe(e.model_pair, 1);
+          tb_info($sformatf(
+                  "%s: b_1 %.4f, fixed-point model %.4f, channel %.4f",
+                  e.label,
+                  b1,
+                  real'(exact) / B2B_DFE_ONE,
+                  channel
+                  ));
           check(int'(signed'(data[23:0])) == exact, $sformatf(
                 "%s: b_1 reads %0d, the fixed-point model gives %0d",
                 e.label,
@@ -161,6 +166,8 @@ class mz_b2b_postcursor extends mz_b2b_test;
                 exact
                 ));
         end else begin
+          tb_info($sformatf(
+                  "%s: b_1 %.4f, float model %.4f, channel %.4f", e.label, b1, model, channel));
           check(
               b1 - model <= B2B_B1_TOLERANCE && model - b1 <= B2B_B1_TOLERANCE, $sformatf(
               "%s: b_1 %.4f, float model %.4f, tolerance %.2f", e.label, b1, model, B2B_B1_TOLERANCE
