@@ -198,6 +198,9 @@ unsigned mz_model_scramble_bit(uint32_t *scrambler, unsigned d, int role) {
 
 /* Sequencer and monitors, one source file for the simulator */
 #include "mz_model_seq.c"
+/* Equalizer, timing loop and decision unit, and the floating-point model */
+#include "mz_model_rx.c"
+#include "mz_model_float.c"
 
 static void pair_clear(pair_model *p, int role) {
   memset(p, 0, sizeof(*p));
@@ -227,6 +230,7 @@ void mz_model_init(int num_pairs) {
   echo_init();
   for (i = 0; i < MAX_PAIRS; i++) vit_clear(i);
   seq_init();
+  rxd_init();
 }
 
 void mz_model_pair_reset(int pair) {
@@ -237,6 +241,7 @@ void mz_model_pair_reset(int pair) {
   echo_pair_clear(pair);
   vit_clear(pair);
   seq_clear(pair);
+  rxd_clear(pair);
 }
 
 void mz_model_set_role(int pair, int role) {

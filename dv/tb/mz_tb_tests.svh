@@ -26,6 +26,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_los_ref_move los_ref_move;
   mz_tb_seq_regs seq_regs;
   mz_tb_rx_commit_index rx_commit_index;
+  mz_tb_rx_decision_echo rx_decision_echo;
 
   case (name)
     "tx_pam_all": begin
@@ -135,6 +136,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "rx_commit_index": begin
       rx_commit_index = new(env);
       return rx_commit_index;
+    end
+    "rx_decision_echo": begin
+      rx_decision_echo = new(env);
+      return rx_decision_echo;
     end
     default: return null;
   endcase
