@@ -220,6 +220,14 @@ Bits   Field           Reset Description
 3      ``REF_AUTO``    1     Move the reference when the preferred pair is lost
 ====== =============== ===== =========================================================
 
+Bit *p* of ``IRQ_SUMMARY`` is high while pair *p* has a bit set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. It changes in the first cycle in which
+either register reads its new value, and ``irq_o`` follows one cycle later.
+So after an event whose ``IRQ_STATUS`` bit reads as set from cycle *t*,
+``IRQ_SUMMARY`` is set from *t* and ``irq_o`` from *t* + 1. After an
+``IRQ_ENABLE`` write that completes in cycle *t*, they change from *t* + 1
+and *t* + 2.
+
 ``CHIP_STATUS`` fields: bits 1:0 ``REF_IN_USE`` (the value on
 ``pll_ref_pair_o``), bit 2 ``REF_HOLD`` (the value on ``pll_ref_hold_o``).
 
@@ -235,7 +243,37 @@ pair is in DATA, hold stays high until ``REF_PAIR`` or some pair in DATA is
 usable again. The reference returns to ``REF_PAIR`` only when that pair
 reaches DATA again, at the frame boundary that ends its first frame in DATA.
 Every move and return takes place at a frame boundary and is decided on the
-pair states of the frame that ends there.
+states that the pairs have in slot 47 of the frame that ends there.
+
+The outputs and ``CHIP_STATUS`` change in these cycles. A cycle *t* is the
+cycle in which the causing write completes, and the outputs show the new
+value from the cycle given.
+
+====== ============================================ ==========================================
+Chip   Cause                                        First cycle with the new outputs
+====== ============================================ ==========================================
+Master ``REF_PAIR`` written in cycle *t*            *t* + 2, ``pll_ref_pair_o`` is the new pair
+Master ``ROLE`` becomes master at the boundary that Slot 1 of frame *n* + 1, reference
+       ends frame *n*                               ``REF_PAIR`` and hold low
+Slave  ``ROLE`` becomes slave at the boundary that  Slot 1 of frame *n* + 1. The reference
+       ends frame *n*                               stays ``REF_PAIR``, and hold rises if that
+                                                    pair is not usable.
+Slave  ``PAIR_CMD.RESET`` of the pair in use        *t* + 1, hold high
+       written in cycle *t*
+Slave  The pair in use leaves a usable state at the Slot 0 of frame *n* + 1, hold high
+       boundary that ends frame *n* (FAIL included)
+Slave  Move, with hold first high in frame *n*      Slot 0 of frame *n* + 1 for the new
+                                                    reference, slot 0 of frame *n* + 2 for
+                                                    hold low
+Slave  Move, with no pair to take in frame *n*      Hold stays high. The move takes place at
+                                                    the boundary that ends the first later
+                                                    frame in which ``REF_PAIR`` is usable or
+                                                    a pair is in DATA in slot 47.
+Slave  The pair in use is usable again before a     The first cycle in which it is usable,
+       move                                         hold low
+Slave  Return, with ``REF_PAIR`` first in DATA in   Slot 0 of frame *n* + 1, reference
+       frame *n*                                    ``REF_PAIR``, hold unchanged
+====== ============================================ ==========================================
 
 Pair registers
 ~~~~~~~~~~~~~~
@@ -262,7 +300,12 @@ Offset     Name                Access Description
 ========== =================== ====== ======================================================
 
 Counters are 32 bits, wrap, and are cleared by the global reset, by a pair
-reset and by ``PAIR_CMD.CLEAR_COUNTERS``.
+reset and by ``PAIR_CMD.CLEAR_COUNTERS``. A counter increments at the same
+edge as the ``IRQ_STATUS`` bit of its event is set, so a read returns the new
+count from the cycle given for that bit under ``IRQ_STATUS``. A
+``CLEAR_COUNTERS`` write that completes in cycle *t* reads zero from cycle
+*t* + 1, and an event in cycle *t* is not counted. A pair reset clears the
+counters from the cycle after the ``RESET`` write completes.
 
 ``MODE``. With ``MANUAL`` set, the pair's state is forced to ``STATE`` at
 the commit. With ``MANUAL`` clear, the pair's sequencer sets the state. The
@@ -316,6 +359,29 @@ this frame), bit 13 ``IN_RESET``, bit 14 ``SNAP_IN_FORCE``, bit 15
 ``DAC_STARTED``, bit 16 ``ADC_STARTED``, bit 17 ``TX_DATA`` (the transmitter
 sends DATA symbols).
 
+The reset and start flags change in these cycles, where *t* is the cycle in
+which a ``PAIR_CMD.RESET`` write completes:
+
+================= ============================================ ==================================
+Field             Set from                                     Cleared from
+================= ============================================ ==================================
+``IN_RESET``      *t* + 1                                      Slot 0 of the first frame in
+                                                               which the pair runs
+``DAC_STARTED``   The cycle after the shaper write that brings *t* + 2
+                  the FIFO to four samples, slot 32 of the
+                  first frame in which the pair runs
+``ADC_STARTED``   Slot 0 of the frame after the first          *t* + 2
+                  boundary at which the FIFO holds four
+                  samples
+================= ============================================ ==================================
+
+``TX_DATA_INDEX`` changes at the edge that ends slot 47, and at no other
+edge except in a pair reset. Through every slot of a frame in which the
+transmitter forms a DATA symbol, it holds the index of that symbol, counted
+from zero at the first DATA symbol of the run. Through every slot of a frame
+in which the transmitter forms no DATA symbol, it is zero. A pair reset clears
+it from cycle *t* + 2.
+
 ``IRQ_STATUS`` bits, each set by its event and cleared by writing one:
 
 ===== ==================== ===============================================
@@ -331,6 +397,34 @@ Bit   Name                 Event
 7     ``STATE_CHANGE``     The pair's state changed
 8     ``SATURATION``       An echo accumulator or coefficient saturated
 ===== ==================== ===============================================
+
+Each bit reads as set from the cycle given below, on the master and on the
+slave chip alike. A write of one that completes in cycle *t* clears the bit
+from cycle *t* + 1, unless the bit is set again at the same edge, in which
+case it stays set. From the cycle after a
+``PAIR_CMD.RESET`` write completes until the pair runs again, every bit is
+zero and events are ignored.
+
+===================== ============================================ ==========================
+Bit                   Cycle of the event                           First cycle that reads it
+===================== ============================================ ==========================
+``ADC_OVER``          The strobe cycle of the dropped sample       The cycle after
+``ADC_UNDER``         Slot 8 or 20 with the FIFO empty             Slot 9 or 21
+``DAC_UNDER``         The strobe cycle that finds the FIFO empty,  The cycle after
+                      or the shaper write (slots 28 to 31) that
+                      finds it full
+``TX_UNDERRUN``       Slot 31, with no beat accepted in the window Slot 33
+``RX_OVERRUN``        The cycle in which a decoded beat is dropped The cycle after
+``FAIL``              The boundary into FAIL                       Slot 0 of the first frame
+                                                                   in FAIL
+``SIGNAL_LOST``       The cycle in which the loss is declared      The cycle after
+``STATE_CHANGE``      The boundary at which the state changes      Slot 0 of the first frame
+                                                                   in the new state
+``SATURATION``        Slot 4 of frame *n* + 1, in which pass *n*'s Slot 5 of frame *n* + 1
+                      saturation counts are loaded (echo
+                      canceller specification, section Work
+                      counters)
+===================== ============================================ ==========================
 
 Coefficient windows
 ~~~~~~~~~~~~~~~~~~~
