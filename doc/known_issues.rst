@@ -67,8 +67,15 @@ Weaknesses found
 - The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
   FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
   and two above the expected index, and checks the PLL reference outputs on a
-  master chip only, because the specification does not yet give their exact
-  cycle.
+  master chip only. The interface specification now gives the exact cycle of
+  each, and the testbench does not check them yet.
+- In the first frame after a run of transmit DATA symbols ends,
+  ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
+  specification gives zero. It is zero from the next frame on.
+- On a slave chip that has moved the reference away from ``REF_PAIR``, a loss
+  of the pair in use moves the reference back to ``REF_PAIR`` whenever that
+  pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface
+  specification names only the lowest-numbered pair in DATA as the target.
 - The 55 dB ERLE target is met with about 1.7 dB of margin. The test shaper
   overshoots full scale on 2-PAM training, and the saturated DAC samples limit
   the cancellation (test loop specification).
