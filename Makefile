@@ -122,28 +122,23 @@ test-%:
 	fi
 
 # Line and branch coverage of the RTL with Verilator, on the same tests
+# Any failed run, missing data file or missing summary line fails the target.
 COVERAGE := $(BUILD)/coverage
+COVERAGE_TYPES := line branch
 
 coverage: $(addprefix coverage-,$(BENCHES))
+	@echo "coverage: merging $(BENCHES)"
 	verilator_coverage --write $(COVERAGE)/merged.dat $(COVERAGE)/*/data/*.dat
-	@verilator_coverage $(COVERAGE)/merged.dat | grep -E '^ *(line|branch) *:'
+	@verilator_coverage $(COVERAGE)/merged.dat > $(COVERAGE)/report.txt 2>&1 \
+	  || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL verilator_coverage could not read the merged data"; exit 1; }
+	@for type in $(COVERAGE_TYPES); do \
+	  grep -E "^ *$$type *:" $(COVERAGE)/report.txt \
+	    || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL no $$type summary in the report"; exit 1; }; \
+	done | tee $(COVERAGE)/summary.txt
 
 coverage-%:
-	@rm -rf $(COVERAGE)/$*
-	@mkdir -p $(COVERAGE)/$*/data $(COVERAGE)/$*/logs
-	@printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "rtl/checkers/*"\ncoverage_off -file "rtl/models/*"\n' \
-	  > $(COVERAGE)/$*/scope.vlt
-	@echo "coverage: building the $* testbench in Verilator"
-	verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-	  -j $(JOBS) -Mdir $(COVERAGE)/$*/obj --top-module $(call bench_top,$*) $(COVERAGE)/$*/scope.vlt \
-	  $(addprefix -f ,$(call bench_files,$*)) $(TB_SOURCES) > $(COVERAGE)/$*/build.log 2>&1 \
-	  || { tail -40 $(COVERAGE)/$*/build.log; exit 1; }
-	@$(TEST_LIST) $(call bench_tests,$*) \
-	  | xargs -P $(JOBS) -L 1 sh -c 'label=$$0.$$1; \
-	      if timeout $(TEST_TIMEOUT) $(COVERAGE)/$*/obj/V$(call bench_top,$*) +TEST=$$0 +SEED=$$1 "$$@" \
-	        +verilator+seed+$$1 +verilator+coverage+file+$(COVERAGE)/$*/data/$$label.dat \
-	        > $(COVERAGE)/$*/logs/$$label.log 2>&1; \
-	      then echo "ran $$label"; else echo "failed $$label, see $(COVERAGE)/$*/logs/$$label.log"; fi'
+	@JOBS=$(JOBS) KNOWN_FAILURES=$(KNOWN_FAILURES) dv/mz_coverage.sh $(COVERAGE)/$* \
+	  $(call bench_top,$*) $(call bench_tests,$*) $(call bench_files,$*)
 
 # Known-answer checks of the C model
 selftest:

@@ -5,6 +5,10 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
   int others[$];
   longint unsigned samples_mark[TB_PAIRS];
 
+  // Keep these empty. Verilator takes no '{}' for a queue argument.
+  longint unsigned no_edges[$];
+  int no_pairs[$];
+
   function new(mz_tb_env env);
     super.new("pll_ref_failover", env);
     budget = 400000;
@@ -167,7 +171,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
 
     tb_info($sformatf("reset of reference pair %0d in slot %0d, REF_AUTO set", preferred, slot));
     mark_traffic();
-    expect_edges("before the reset", {}, {}, {});
+    expect_edges("before the reset", no_edges, no_edges, no_pairs);
     target = start_of(env.frame + 2) + slot;
     loss_cycle = target + 1;
     move_cycle = start_of(env.frame_of(loss_cycle) + 1);
@@ -187,13 +191,13 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     load_random(preferred);
     commit_state(preferred, ST_FAR_TRAIN, from_frame);
     frames_until(from_frame + urand_range(4, 10));
-    expect_edges("preferred pair in FAR_TRAIN", {}, {}, {});
+    expect_edges("preferred pair in FAR_TRAIN", no_edges, no_edges, no_pairs);
     status_at(env.cycle + 3, 0, target_pair, "preferred pair in FAR_TRAIN");
 
     // Back in DATA: the reference returns
     commit_state(preferred, ST_DATA, from_frame);
     frames_until(from_frame + 5);
-    expect_edges("preferred pair back in DATA", {}, {start_of(from_frame + 1)}, {preferred});
+    expect_edges("preferred pair back in DATA", no_edges, {start_of(from_frame + 1)}, {preferred});
     status_at(env.cycle + 3, 0, preferred, "preferred pair back in DATA");
     frames(20);
   endtask
@@ -211,7 +215,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     commit_state(skipped, ST_FAR_TRAIN, from_frame);
     frames_until(from_frame + 3);
     mark_traffic();
-    expect_edges("pair to FAR_TRAIN", {}, {}, {});
+    expect_edges("pair to FAR_TRAIN", no_edges, no_edges, no_pairs);
     first = env.frame;
     commit_state(preferred, ST_FAIL, fail_frame);
     status_at(start_of(fail_frame) + urand_range(2, TB_SLOTS - 1), 1, preferred,
@@ -229,10 +233,10 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
 
     commit_state(preferred, ST_DATA, from_frame);
     frames_until(from_frame + 5);
-    expect_edges("back from FAIL", {}, {start_of(from_frame + 1)}, {preferred});
+    expect_edges("back from FAIL", no_edges, {start_of(from_frame + 1)}, {preferred});
     commit_state(skipped, ST_DATA, from_frame);
     frames_until(from_frame + 20);
-    expect_edges("pair back from FAR_TRAIN", {}, {}, {});
+    expect_edges("pair back from FAR_TRAIN", no_edges, no_edges, no_pairs);
   endtask
 
   // REF_AUTO clear: hold stays high and nothing moves until the preferred pair is usable
@@ -245,7 +249,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     write_ok(REG_CHIP_CTRL, chip_ctrl(1, 0));
     frames(3);
     mark_traffic();
-    expect_edges("REF_AUTO cleared", {}, {}, {});
+    expect_edges("REF_AUTO cleared", no_edges, no_edges, no_pairs);
     first  = env.frame;
     target = start_of(env.frame + 2) + urand_range(1, TB_SLOTS - 2);
     reset_at(preferred, target);
@@ -253,16 +257,16 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
               "frame after the reset");
     frames(urand_range(10, 30));
     status_at(env.cycle + 3, 1, preferred, "later");
-    expect_edges("reset without REF_AUTO", {target + 1}, {}, {});
+    expect_edges("reset without REF_AUTO", {target + 1}, no_edges, no_pairs);
     check_traffic("through the reset", others, env.frame - first);
 
     load_random(preferred);
     commit_state(preferred, ST_FAR_TRAIN, from_frame);
     frames_until(from_frame + 3);
-    expect_edges("preferred pair in FAR_TRAIN", {start_of(from_frame)}, {}, {});
+    expect_edges("preferred pair in FAR_TRAIN", {start_of(from_frame)}, no_edges, no_pairs);
     commit_state(preferred, ST_DATA, from_frame);
     frames_until(from_frame + 3);
-    expect_edges("preferred pair back in DATA", {}, {}, {});
+    expect_edges("preferred pair back in DATA", no_edges, no_edges, no_pairs);
     write_ok(REG_CHIP_CTRL, chip_ctrl(1, 1));
     frames(10);
   endtask
@@ -283,13 +287,13 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     commit_state(idle[0], ST_FAR_TRAIN, from_frame);
     for (int i = 1; i < idle.size(); i++) commit_state(idle[i], ST_IDLE, from_frame);
     frames_until(from_frame + 3);
-    expect_edges("other pairs out of DATA", {}, {}, {});
+    expect_edges("other pairs out of DATA", no_edges, no_edges, no_pairs);
     target = start_of(env.frame + 2) + TB_SLOTS - 1;
     loss_cycle = target + 1;
     reset_at(preferred, target);
     frames_until(env.frame_of(loss_cycle) + urand_range(8, 20));
     status_at(env.cycle + 3, 1, preferred, "no pair in DATA");
-    expect_edges("no pair in DATA", {loss_cycle}, {}, {});
+    expect_edges("no pair in DATA", {loss_cycle}, no_edges, no_pairs);
 
     // One or two pairs reach DATA at one boundary, the lower one is taken
     idle.shuffle();
@@ -312,14 +316,14 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     load_random(preferred);
     commit_state(preferred, ST_DATA, from_frame);
     frames_until(from_frame + 3);
-    expect_edges("preferred pair back in DATA", {}, {start_of(from_frame + 1)}, {preferred});
+    expect_edges("preferred pair back in DATA", no_edges, {start_of(from_frame + 1)}, {preferred});
     foreach (others[i]) begin
       if (env.pairs[others[i]].state_act != ST_DATA) commit_state(others[i], ST_DATA, from_frame);
     end
     frames_until(from_frame + 1);
     mark_traffic();
     frames(30);
-    expect_edges("every pair in DATA", {}, {}, {});
+    expect_edges("every pair in DATA", no_edges, no_edges, no_pairs);
     check_traffic("every pair in DATA", {others, preferred}, 30);
   endtask
 
