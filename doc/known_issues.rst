@@ -76,9 +76,11 @@ Weaknesses found
   of the pair in use moves the reference back to ``REF_PAIR`` whenever that
   pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface
   specification names only the lowest-numbered pair in DATA as the target.
-- The 55 dB ERLE target is met with about 1.7 dB of margin. The test shaper
-  overshoots full scale on 2-PAM training, and the saturated DAC samples limit
-  the cancellation (test loop specification).
+- The 55 dB ERLE target is met with about 1.7 dB of margin
+  (``ec_erle_medium``, pair 2, 56.71 dB, measured by ``make test``). The test
+  shaper no longer clips, and every figure stays 1.0 to 2.9 dB below the
+  generator's least-squares bound, which includes the noise (Verification,
+  section Measured ERLE).
 - One echo canceller is about 89,000 cells per pair (``make synth``), well
   above the plan's estimate of 50,000, so the layout must run at reduced
   ``LANES``.

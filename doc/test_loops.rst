@@ -108,8 +108,9 @@ Noise
 -----
 
 White Gaussian noise with a standard deviation of 2^-15 of full scale (one
-ADC LSB) is added at the ADC input before rounding. This keeps the noise
-about 67 dB below the echo of the test loops, above the 55 dB ERLE target.
+ADC LSB) is added at the ADC input before rounding. With the test shaper
+this keeps the noise about 60 dB below the echo of the test loops, above the
+55 dB ERLE target.
 
 Sampling
 --------
@@ -160,8 +161,34 @@ mean 0 and standard deviation 32. With v the result, the ADC sample is
 sat16((v + 2^4) >> 5).
 
 The loop tests program both shaper banks with a 96-tap Kaiser-windowed
-(beta 6) sinc interpolator with its cutoff at half the symbol rate, scaled
-to a gain of 1.0 at DC for each phase and rounded to Q1.14.
+(beta 6) sinc interpolator with its cutoff at half the symbol rate, with the
+same gain at DC for each phase, rounded to Q1.14.
+
+Shaper scale
+~~~~~~~~~~~~
+
+You must scale a shaper so that the DAC cannot clip at the largest transmit
+level. In data mode the precoder's output takes every Q0.11 value from -1.0
+to 1 - 2^-11 (datapath specification, section Precoder), so its largest
+magnitude is 1.0, twice that of the 2-PAM training and export symbols. The
+rule is therefore that for every phase p the sum of :math:`|h[4k + p]|` over k = 0
+to 23 must not exceed 16383 in Q1.14. Every DAC sample then stays within
+plus or minus 32764 for any symbol sequence. Phase 2, which lies halfway
+between two symbols, has the largest sum.
+
+The generator starts from unit gain at DC and lowers the scale until the
+rounded taps meet the rule, and it fails if they do not. This gives the test
+shaper a gain of 0.436 at DC (7147 in Q1.14) and a phase-2 sum of 16382.
+
+The test ``ec_erle_short_clipping`` keeps the earlier scale on purpose. It
+programs the same interpolator at unit gain at DC, whose phase-2 sum is
+37556, so the DAC saturates on training symbols. It checks that DAC samples
+do reach full scale, that the design still matches the model through the
+saturation, and that the short loop still reaches 55 dB. Every other ERLE
+test checks that no DAC sample reaches full scale.
+
+Generator results
+~~~~~~~~~~~~~~~~~
 
 The generator prints these results for the test loops, with the canceller's
 d_0 taken at DAC phase 2 and d_1 at DAC phase 0 of the symbol:
@@ -169,16 +196,20 @@ d_0 taken at DAC phase 2 and d_1 at DAC phase 0 of the symbol:
 ====================================== ============ ============ ============
 Result                                 Short        Medium       Long
 ====================================== ============ ============ ============
-Largest sum of :math:`|c_{q,k}|`       0.678        0.723        1.419
+Largest sum of :math:`|c_{q,k}|`       0.296        0.316        0.619
 Echo energy beyond the 384-tap span    -88.2 dB     -80.3 dB     -69.5 dB
-Echo above one ADC LSB                 67.1 dB      66.9 dB      66.8 dB
-Least-squares ERLE, linear echo        66.6 dB      66.2 dB      64.5 dB
-Least-squares ERLE, training, d_0      57.1 dB      57.4 dB      57.3 dB
-Least-squares ERLE, training, d_1      48.4 dB      48.2 dB      48.2 dB
+Echo above one ADC LSB                 59.9 dB      59.7 dB      59.6 dB
+Least-squares ERLE, linear echo        59.4 dB      59.2 dB      58.7 dB
+Least-squares ERLE, training, d_0      59.8 dB      59.6 dB      59.2 dB
+Least-squares ERLE, training, d_1      59.5 dB      59.3 dB      58.9 dB
+Same, clipping shaper, d_0             57.1 dB      57.4 dB      57.3 dB
+Same, clipping shaper, d_1             48.4 dB      48.2 dB      48.2 dB
 ====================================== ============ ============ ============
 
-With 2-PAM training the test shaper reaches 1.125 of full scale, and 0.19 %
-of the DAC samples saturate. The last two rows fit 384 taps to 18,616 symbols
-of the master training sequence through the saturating shaper, with the ADC
-noise and rounding. The linear rows take the echo and the noise alone.
-
+With 2-PAM training the test shaper reaches 0.491 of full scale and no DAC
+sample saturates. The clipping shaper reaches 1.125 of full scale, and
+0.19 % of its DAC samples saturate. The training rows fit 384 taps to 18,616
+symbols of the master training sequence through the shaper, with the DAC's
+rounding and saturation and the ADC noise and rounding. The linear row takes
+the echo and the noise alone. Run ``make loops`` to write the tables again
+and print these results.

@@ -265,9 +265,12 @@ Test                         What it checks                                     
                              echo path with noise, 30,000 training symbols. Every       gears, front end, bit-exact at every
                              observation point and register compared with the model.    symbol. ERLE target
                              Fails unless each pair's ERLE over the last 5,000 symbols
-                             is at least 55 dB.
+                             is at least 55 dB and no DAC sample reaches full scale.
 ``ec_erle_medium``           As ``ec_erle_short`` on the medium loop                    As ``ec_erle_short``
 ``ec_erle_long``             As ``ec_erle_short`` on the long loop, ``RX_GAIN`` 2.0     As ``ec_erle_short``
+``ec_erle_short_clipping``   As ``ec_erle_short`` with the shaper at unit DC gain,      Shaper saturation, ERLE through a
+                             which clips on training symbols. Fails unless some DAC     clipping DAC
+                             samples of each pair reach full scale.
 ``ec_silent_p_zero``         1,200 training symbols, then 5,000 silent ones. ``NLMS_P`` P reaches zero, D = eps, g saturation,
                              reads 0, ``NLMS_G`` reads mu 2^31 / eps within the         no update while silent
                              reciprocal's accuracy (``NLMS_EPS`` 65535, pairs 0 and 1)
@@ -342,21 +345,29 @@ were chosen by running the C model alone on the same channel. The smaller
 last gear gains about 0.5 dB over the reset value of 5461. Measured with
 seed 1 in the simulator, the ERLE over training symbols 25,000 to 30,000 is:
 
-================== ======= ===================== ==================================
-Test               Loop    ERLE, pairs 0 to 3    First 1,000-symbol window at 55 dB
-================== ======= ===================== ==================================
-``ec_erle_short``  Short   56.75, 56.70, 56.78,  Ends at symbol 7,000
-                           56.83 dB
-``ec_erle_medium`` Medium  57.11, 57.13, 57.13,  Ends at symbol 7,000
-                           57.04 dB
-``ec_erle_long``   Long    57.58, 57.56, 57.64,  Ends at symbol 7,000
-                           57.51 dB
-================== ======= ===================== ==================================
+========================== ======= ===================== ==================================
+Test                       Loop    ERLE, pairs 0 to 3    First 1,000-symbol window at 55 dB
+========================== ======= ===================== ==================================
+``ec_erle_short``          Short   57.45, 57.34, 57.41,  Ends at symbol 10,000
+                                   57.45 dB
+``ec_erle_medium``         Medium  57.12, 57.15, 56.71,  Ends at symbol 10,000
+                                   56.91 dB
+``ec_erle_long``           Long    57.91, 58.03, 57.85,  Ends at symbol 6,000
+                                   58.03 dB
+``ec_erle_short_clipping`` Short   56.75, 56.70, 56.79,  Ends at symbol 7,000
+                                   56.83 dB
+========================== ======= ===================== ==================================
 
-Single windows after convergence still range from about 53 to 60 dB. The
-limit is the saturation of the DAC samples, because the test shaper
-overshoots full scale on 2-PAM training (test loop specification), not the
-step size or the noise.
+The test shaper is scaled so that the DAC cannot clip (test loop
+specification, section Shaper scale). Against the earlier figures, measured
+with the clipping shaper on every loop, this gains about 0.6 dB on the short
+loop and 0.4 dB on the long loop. The medium loop gains nothing and one of
+its pairs loses 0.4 dB, so the smallest figure is still 56.7 dB, about 1.7 dB
+above the target. Every figure stays 1.0 to 2.9 dB below the generator's
+least-squares bound of 59.2 to 59.8 dB, which includes the noise. The first
+window at 55 dB ends 3,000 symbols later than with the clipping shaper on
+the short and medium loops. Through the clipping shaper 237 of the 120,435
+DAC samples of each pair (0.2 %) saturate.
 
 Running the tests
 -----------------

@@ -47,6 +47,9 @@ EC_SUM_LIMIT = 1.9
 SHAPER_TAPS = 96
 SHAPER_BETA = 6.0
 SHAPER_FRAC = 14
+# Largest sum of |h| over the 24 taps of a phase, so that x = -1.0 cannot clip
+SHAPER_ABS_SUM_MAX = (1 << SHAPER_FRAC) - 1
+SYMBOL_FULL_SCALE = 1 << 11
 ADC_LSB = 2.0**-15
 NOISE_RMS = ADC_LSB
 ERLE_TARGET_DB = 55.0
@@ -143,14 +146,41 @@ def insertion_loss(km):
     return 20 * np.log10(0.5 / np.abs(channel_line(f, km)))
 
 
-def shaper_taps():
-    """96-tap Kaiser-windowed sinc at T/4, unit DC gain per phase, Q1.14."""
+def shaper_abs_sums(taps):
+    return [int(np.abs(taps[p::DAC_PER_SYMBOL]).sum()) for p in range(DAC_PER_SYMBOL)]
+
+
+def shaper_taps(unit_gain=False):
+    """96-tap Kaiser-windowed sinc at T/4, the same DC gain for each phase, Q1.14.
+    The taps are scaled so that no phase has a sum of |h| above SHAPER_ABS_SUM_MAX,
+    or left at unit DC gain, which clips on the largest symbols."""
     j = np.arange(SHAPER_TAPS)
     centre = SHAPER_TAPS // 2
     taps = np.sinc((j - centre) / DAC_PER_SYMBOL) * np.kaiser(SHAPER_TAPS, SHAPER_BETA)
     for p in range(DAC_PER_SYMBOL):
         taps[p::DAC_PER_SYMBOL] /= np.sum(taps[p::DAC_PER_SYMBOL])
-    return np.round(taps * 2**SHAPER_FRAC).astype(np.int64)
+    if unit_gain:
+        return np.round(taps * 2**SHAPER_FRAC).astype(np.int64)
+
+    # Lower the scale until the rounded taps meet the limit
+    worst = max(np.abs(taps[p::DAC_PER_SYMBOL]).sum() for p in range(DAC_PER_SYMBOL))
+    scale = SHAPER_ABS_SUM_MAX
+    while True:
+        fixed = np.round(taps * scale / worst).astype(np.int64)
+        if max(shaper_abs_sums(fixed)) <= SHAPER_ABS_SUM_MAX:
+            return fixed
+        scale -= 1
+
+
+def shaper_peak(taps):
+    """Largest DAC sample over every symbol sequence in [-1.0, 1.0), in full-scale units."""
+    largest = 0
+    for p in range(DAC_PER_SYMBOL):
+        phase = taps[p::DAC_PER_SYMBOL]
+        high = (SYMBOL_FULL_SCALE - 1) * phase[phase > 0].sum() - SYMBOL_FULL_SCALE * phase[phase < 0].sum()
+        low = -SYMBOL_FULL_SCALE * phase[phase > 0].sum() + (SYMBOL_FULL_SCALE - 1) * phase[phase < 0].sum()
+        largest = max(largest, abs(high), abs(low))
+    return largest / 2.0 ** (SHAPER_SHIFT + 15)
 
 
 def canceller_view(fixed, shaper, rx_gain):
@@ -262,16 +292,29 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    # Write the test shaper
+    # Write the test shaper and the clipping shaper
     shaper = shaper_taps()
+    clipping = shaper_taps(unit_gain=True)
     write_table(
         os.path.join(args.out, "shaper_kaiser.mem"),
         shaper,
-        "Test shaper, taps j = 0 to 95, Q1.14",
+        "Test shaper, taps j = 0 to 95, Q1.14, no phase above 16383 in its sum of |h|",
     )
-    print(f"mz_loops: shaper, phase sums {[int(shaper[p::4].sum()) for p in range(4)]}")
-
+    write_table(
+        os.path.join(args.out, "shaper_kaiser_clipping.mem"),
+        clipping,
+        "Clipping test shaper, taps j = 0 to 95, Q1.14, unit DC gain for each phase",
+    )
     failed = False
+    for name, taps in (("shaper", shaper), ("clipping shaper", clipping)):
+        peak = shaper_peak(taps)
+        print(f"mz_loops: {name}, phase sums {[int(taps[p::4].sum()) for p in range(4)]}, "
+              f"sums of |h| {shaper_abs_sums(taps)}, largest sample for |x| up to 1.0 "
+              f"{peak:.4f} of full scale")
+    if shaper_peak(shaper) >= 1.0:
+        print("mz_loops: shaper can clip the DAC")
+        failed = True
+
     for name, loop in LOOPS.items():
         km = loop["km"]
 
@@ -320,6 +363,10 @@ def main():
                   f"{100 * clipped:.2f} % of DAC samples saturated, least-squares ERLE "
                   f"{train_erle[0]:.1f} dB at DAC phase 2 (d_0), {train_erle[1]:.1f} dB at DAC "
                   f"phase 0 (d_1)")
+            clipped_erle, clipped, peak = training_erle(fixed, clipping)
+            print(f"mz_loops: {name} echo: training sequence through the clipping shaper, peak "
+                  f"{peak:.3f} of full scale, {100 * clipped:.2f} % of DAC samples saturated, "
+                  f"least-squares ERLE {clipped_erle[0]:.1f} dB (d_0), {clipped_erle[1]:.1f} dB (d_1)")
             erle = min(erle, train_erle[0])
             verdict = "reachable" if erle >= ERLE_TARGET_DB else "NOT reachable"
             if erle < ERLE_TARGET_DB:

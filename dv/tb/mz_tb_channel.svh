@@ -28,6 +28,7 @@ class mz_tb_channel;
   int noise_seed;
   longint unsigned samples;
   longint unsigned underruns;
+  longint unsigned full_scale;
 
   function new(int pair);
     this.pair = pair;
@@ -69,6 +70,7 @@ class mz_tb_channel;
 
   // DAC port sample shown after a strobe
   function void dac_sample(int value);
+    if (value == 32767 || value == -32768) full_scale++;
     history[dac_count%CHANNEL_HISTORY] = value;
     dac_count++;
   endfunction

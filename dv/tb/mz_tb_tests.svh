@@ -71,6 +71,12 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
       ec_erle = new(name, env, "long", 'h4000);
       return ec_erle;
     end
+    "ec_erle_short_clipping": begin
+      ec_erle = new(name, env, "short", 'h2000);
+      ec_erle.shaper_case = "shaper_kaiser_clipping.mem";
+      ec_erle.clipping = 1;
+      return ec_erle;
+    end
     "ec_silent_p_zero": begin
       ec_silent_p_zero = new(env);
       return ec_silent_p_zero;

@@ -15,6 +15,7 @@ localparam int LOOP_GEAR_LEN[NLMS_GEAR_LENS] = '{4096, 4096, 8192};
 
 virtual class mz_tb_ec_test extends mz_tb_test;
   longint unsigned state_frame[TB_PAIRS];
+  string shaper_case = "shaper_kaiser.mem";
 
   function new(string name, mz_tb_env env);
     super.new(name, env);
@@ -66,9 +67,9 @@ virtual class mz_tb_ec_test extends mz_tb_test;
   task load_test_shaper(int p);
     int values[$];
     int taps[SHP_WORDS];
-    read_case("shaper_kaiser.mem", values);
+    read_case(shaper_case, values);
     if (values.size() != SHP_WORDS) begin
-      tb_error($sformatf("shaper_kaiser.mem holds %0d taps", values.size()));
+      tb_error($sformatf("%s holds %0d taps", shaper_case, values.size()));
       return;
     end
     foreach (taps[j]) taps[j] = values[j];
@@ -191,11 +192,14 @@ virtual class mz_tb_ec_test extends mz_tb_test;
   endfunction
 endclass
 
-// ERLE on one test loop, all four pairs in ECHO_TRAIN
+// ERLE on one test loop, all four pairs in ECHO_TRAIN. With clipping set the
+// shaper has unit DC gain, so the DAC saturates on training symbols and the
+// test shows the target met through the clipped samples.
 class mz_tb_ec_erle extends mz_tb_ec_test;
   string loop;
   int gain;
   longint unsigned symbols = 30000;
+  bit clipping;
 
   function new(string name, mz_tb_env env, string loop, int gain);
     super.new(name, env);
@@ -244,6 +248,29 @@ class mz_tb_ec_erle extends mz_tb_ec_test;
       check_compared(p, symbols);
       check_counter(p, REG_CNT_EC_COEF_SAT, 0, "CNT_EC_COEF_SAT");
       check_counter(p, REG_CNT_EC_ACC_SAT, 0, "CNT_EC_ACC_SAT");
+      check_full_scale(p);
+    end
+  endtask
+
+  // Count the DAC samples at full scale, which only the clipping shaper may reach
+  task check_full_scale(int p);
+    mz_tb_channel channel = env.strobes.channel[p];
+    tb_info($sformatf(
+            "pair %0d: %0d of %0d DAC samples at full scale through %s",
+            p,
+            channel.full_scale,
+            channel.dac_count,
+            shaper_case
+            ));
+    if (clipping) begin
+      check(channel.full_scale > 0, $sformatf(
+            "pair %0d: no DAC sample at full scale through the clipping shaper", p));
+    end else begin
+      check(channel.full_scale == 0, $sformatf(
+            "pair %0d: %0d DAC samples at full scale, the test shaper must not clip",
+            p,
+            channel.full_scale
+            ));
     end
   endtask
 endclass

@@ -93,7 +93,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| ERLE after 30,000 training symbols, short, medium and long loop, lowest pair | 56.70, 57.04, 57.51 dB | at least 55 dB | `make test` (`ec_erle_short`, `ec_erle_medium`, `ec_erle_long`) |
+| ERLE after 30,000 training symbols, short, medium and long loop, lowest pair | 57.34, 56.71, 57.85 dB | at least 55 dB | `make test` (`ec_erle_short`, `ec_erle_medium`, `ec_erle_long`) |
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, residual, echo estimate, delta and pass count compared | exact | `make test` |
 | Tests (33 top-level and 23 unit test lines, each run twice) | 112 passed, 0 failed | all pass | `make test` |
