@@ -90,8 +90,12 @@ Weaknesses found
 - The trellis decoder's unit tests do not see a start metric of 16000 in place
   of 16256. The model's self-test checks the start values.
 - The decoder keeps its 49-symbol store in flops, about 62 % of its area.
-- The equivalence proof of mutant m021 (receiver front end) has not been
-  shown to fail on a planted fault of its own. The same check on the echo
-  canceller's miter failed as it should.
+- The miters of the mutant proofs are shown to fail on a planted fault that
+  changes the function. The receiver front end's miter (m021 and m022)
+  refutes the echo estimate added in place of subtracted, with a
+  counterexample at step 49 that the step control's outputs show, in 502 s
+  (``make mutant-proofs``). The echo canceller's miter failed the same check,
+  run by hand, but its planted fault is not recorded, so that check cannot be
+  repeated.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.

@@ -554,8 +554,17 @@ ports. Where a mutated register feeds only a field of a unit-to-unit
 interface, the block that reads that field is placed in the miter and its
 outputs are compared, so no comparison is masked. The runner counts a listed
 row as passed only when its proof ends with PASS. At most two rows may be
-waived in ``dv/mutants/waivers.tsv``, each with a reason. One row is waived
-(m022, a lint tie-off that drives no logic).
+waived in ``dv/mutants/waivers.tsv``, each with a reason. No row is waived.
+m022, which changes a lint tie-off that drives no logic, is proved
+equivalent with the receiver front end's miter.
 
-The miter of the receiver front end has not been shown to fail on a planted
-fault of its own. A check of that kind ran past its time limit.
+A miter that cannot fail would prove every row. ``make mutant-proofs``
+therefore also applies each fault of ``dv/mutants/planted.tsv``, which changes
+the function, to the unit of one miter, and counts it only when the proof
+ends with a counterexample. The receiver front end's miter (m021, m022)
+refutes the echo estimate added in place of subtracted. Its counterexample
+at step 49 shows the step control's outputs apart while the compared port
+fields agree, so the comparison through the step control is live. abc pdr
+took 502 s of wall-clock time and 193 s of processor time on a loaded
+machine. The echo canceller's miter failed the same check when it was run
+by hand, but that planted fault is not recorded.

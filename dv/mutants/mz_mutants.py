@@ -17,6 +17,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
+PLANTED = ROOT / "dv" / "mutants" / "planted.tsv"
+PLANTED_COLUMNS = ["id", "proof", "file", "old", "new", "reason"]
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
 PROOF_TIMEOUT = 900
 TEST_LISTS = [ROOT / "dv" / "tests" / "tests.list"] + sorted(ROOT.glob("dv/unit/*/tests.list"))
@@ -333,6 +335,21 @@ def read_equivalent():
     return proofs
 
 
+def read_planted():
+    """Faults that change the function, one per miter, that each proof must catch."""
+    rows = []
+    if not PLANTED.exists():
+        return rows
+    for number, text in enumerate(PLANTED.read_text().splitlines(), start=1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != len(PLANTED_COLUMNS) or not all(field.strip() for field in fields):
+            sys.exit(f"mutants: {PLANTED.name} line {number} needs {len(PLANTED_COLUMNS)} fields")
+        rows.append(dict(zip(PLANTED_COLUMNS, (field.strip() for field in fields))))
+    return rows
+
+
 def read_tests(lists):
     """Seed and plusargs of the first line of each test name in the lists."""
     tests = {}
@@ -487,9 +504,9 @@ def listed_sources(file_lists):
 
 def mutated_lines(row, path):
     """Lines of path with the row applied, or None when its line is gone."""
-    number = int(row["line"])
+    number = int(row.get("line") or 0)
     lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    if not 1 <= number <= len(lines) or lines[number - 1].strip() != row["old"]:
         # Follow a line that edits above it have moved, when it is unique in its file
         places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(places) != 1:
@@ -500,21 +517,22 @@ def mutated_lines(row, path):
     return lines
 
 
-def prove_mutant(row, proof):
-    """Result of the equivalence proof of one row, run on a renamed mutated copy."""
+def run_proof(row, proof):
+    """Exit code, verdict and log of the proof run on a renamed copy with the row applied,
+    or None and the reason when it cannot run."""
     source = ROOT / row["file"]
     script = PROOFS / proof
     if not script.is_file():
-        return "proof missing", str(script.relative_to(ROOT))
+        return None, "proof missing", str(script.relative_to(ROOT))
     lines = mutated_lines(row, source)
     if lines is None:
-        return "line gone", ""
+        return None, "line gone", ""
 
     # Give the mutated copy its own module name, so that both copies elaborate together
     text, renamed = re.subn(r"^(\s*module\s+)(\w+)", r"\1\2_mutant", "".join(lines), count=1,
                             flags=re.MULTILINE)
     if not renamed:
-        return "proof failed", f"no module in {row['file']}"
+        return None, "proof failed", f"no module in {row['file']}"
     module = re.search(r"^\s*module\s+(\w+)", text, flags=re.MULTILINE).group(1)
     folder = WORK / "proofs" / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
@@ -530,15 +548,34 @@ def prove_mutant(row, proof):
                                     stdout=output, stderr=subprocess.STDOUT,
                                     timeout=PROOF_TIMEOUT, check=False).returncode
     except FileNotFoundError:
-        return "proof failed", "sby is not on PATH"
+        return None, "proof failed", "sby is not on PATH"
     except subprocess.TimeoutExpired:
-        return "proof failed", f"timed out after {PROOF_TIMEOUT} s, see {log.relative_to(ROOT)}"
+        return None, "proof failed", f"timed out after {PROOF_TIMEOUT} s, see {log.relative_to(ROOT)}"
     status_file = work / "status"
     verdict = status_file.read_text().split()[0] if status_file.is_file() and \
         status_file.read_text().split() else "NONE"
+    return status, verdict, str(log.relative_to(ROOT))
+
+
+def prove_mutant(row, proof):
+    """Result of the equivalence proof of one row."""
+    status, verdict, detail = run_proof(row, proof)
+    if status is None:
+        return verdict, detail
     if status == 0 and verdict == "PASS":
         return "equivalent (proved)", f"{proof} PASS"
-    return "proof failed", f"{proof} exit {status}, status {verdict}, see {log.relative_to(ROOT)}"
+    return "proof failed", f"{proof} exit {status}, status {verdict}, see {detail}"
+
+
+def catch_planted(row):
+    """Result of a proof on a fault that changes the function, which it must refute."""
+    status, verdict, detail = run_proof(row, row["proof"])
+    if status is None:
+        return verdict, detail
+    # The prover exits with 2 on a counterexample
+    if status == 2 and verdict == "FAIL":
+        return "caught", f"{row['proof']} FAIL, counterexample in {detail}"
+    return "not caught", f"{row['proof']} exit {status}, status {verdict}, see {detail}"
 
 
 def run_mutant(row, runner, tests):
@@ -648,10 +685,11 @@ def run(arguments):
 
 
 def prove(arguments):
-    """Run the equivalence proofs alone."""
+    """Run the equivalence proofs alone, then the planted faults that each miter must catch."""
     rows = {row["id"]: row for row in read_table()}
     proofs = read_equivalent()
-    print(f"mutants: {len(proofs)} equivalence proofs")
+    planted = read_planted() if arguments.planted else []
+    print(f"mutants: {len(proofs)} equivalence proofs, {len(planted)} planted faults")
     passed = failed = 0
     for ident, (proof, reason) in proofs.items():
         if ident not in rows:
@@ -664,6 +702,16 @@ def prove(arguments):
         else:
             failed += 1
         print(f"{result:9} {ident} {detail}".rstrip())
+
+    # Each planted fault runs in its proof's own folder, so they run one at a time
+    for row in planted:
+        print(f"planting a fault in {row['file']} for {row['proof']}")
+        result, detail = catch_planted(row)
+        if result == "caught":
+            passed += 1
+        else:
+            failed += 1
+        print(f"{result:9} {row['id']} {detail}".rstrip())
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not passed else 0
 
@@ -683,7 +731,9 @@ def main():
                             help="lines of a test list, a bar and the bench's settings")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--unit", action="append", help="only rows of this unit")
-    commands.add_parser("prove", help="run the equivalence proofs of equivalent.tsv")
+    prove_parser = commands.add_parser("prove", help="run the equivalence proofs of equivalent.tsv")
+    prove_parser.add_argument("--planted", action="store_true",
+                              help="also check that each proof refutes its fault in planted.tsv")
     arguments = parser.parse_args()
     sys.stdout.reconfigure(line_buffering=True)
     if arguments.command == "draw":
