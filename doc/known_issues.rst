@@ -150,11 +150,20 @@ Weaknesses found
 - The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
   FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
   and two above the expected index, and checks the PLL reference outputs on a
-  master chip only, because the specification does not yet give their exact
-  cycle.
-- The 55 dB ERLE target is met with about 1.7 dB of margin. The test shaper
-  overshoots full scale on 2-PAM training, and the saturated DAC samples limit
-  the cancellation (test loop specification).
+  master chip only. The interface specification now gives the exact cycle of
+  each, and the testbench does not check them yet.
+- In the first frame after a run of transmit DATA symbols ends,
+  ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
+  specification gives zero. It is zero from the next frame on.
+- On a slave chip that has moved the reference away from ``REF_PAIR``, a loss
+  of the pair in use moves the reference back to ``REF_PAIR`` whenever that
+  pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface
+  specification names only the lowest-numbered pair in DATA as the target.
+- The 55 dB ERLE target is met with about 1.7 dB of margin
+  (``ec_erle_medium``, pair 2, 56.71 dB, measured by ``make test``). The test
+  shaper no longer clips, and every figure stays 1.0 to 2.9 dB below the
+  generator's least-squares bound, which includes the noise (Verification,
+  section Measured ERLE).
 - One echo canceller is about 89,000 cells per pair (``make synth``), well
   above the plan's estimate of 50,000, so the layout must run at reduced
   ``LANES``.
@@ -164,9 +173,13 @@ Weaknesses found
 - The trellis decoder's unit tests do not see a start metric of 16000 in place
   of 16256. The model's self-test checks the start values.
 - The decoder keeps its 49-symbol store in flops, about 62 % of its area.
-- The equivalence proof of mutant m021 (receiver front end) has not been
-  shown to fail on a planted fault of its own. The same check on the echo
-  canceller's miter failed as it should.
+- The miters of the mutant proofs are shown to fail on a planted fault that
+  changes the function. The receiver front end's miter (m021 and m022)
+  refutes the echo estimate added in place of subtracted, with a
+  counterexample at step 49 that the step control's outputs show, in 502 s
+  (``make mutant-proofs``). The echo canceller's miter failed the same check,
+  run by hand, but its planted fault is not recorded, so that check cannot be
+  repeated.
 - The receiver specification defines sigma(n - k) as +1 for a(n - k) = +0.5
   and -1 otherwise. The model takes this literally for every past decision,
   so in the 64 symbols after data mode ends a tentative decision other than
