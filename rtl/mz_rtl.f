@@ -15,10 +15,10 @@ rtl/tx/mz_tx.sv
 rtl/shp/mz_shp_lane.sv
 rtl/shp/mz_shp.sv
 rtl/ec/mz_ec_access.sv
-rtl/ec/mz_ec_csa_mul.sv
 rtl/ec/mz_ec_lane.sv
 rtl/ec/mz_ec_reduce.sv
 rtl/ec/mz_ec.sv
+rtl/common/mz_csa_mul.sv
 rtl/nlms/mz_nlms_mul.sv
 rtl/nlms/mz_nlms_seed.sv
 rtl/nlms/mz_nlms_power.sv

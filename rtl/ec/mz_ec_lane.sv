@@ -76,7 +76,7 @@ module mz_ec_lane
   upd_prod_t  upd_carry_s2;
   coef_t      coef_s2;
 
-  mz_ec_csa_mul #(
+  mz_csa_mul #(
       .A_W(EC_COEF_W),
       .B_W(SYM_W)
   ) u_filt_mul (
@@ -86,7 +86,7 @@ module mz_ec_lane
       .carry_o(filt_carry_d)
   );
 
-  mz_ec_csa_mul #(
+  mz_csa_mul #(
       .A_W(DELTA_W),
       .B_W(XF_W)
   ) u_upd_mul (

@@ -15,68 +15,66 @@ module mz_nlms_mul #(
     output logic [PROD_W-1:0] prod_o
 );
 
-  localparam int unsigned LO_W = B_W / 2;
-  localparam int unsigned HI_W = B_W - LO_W;
   localparam int unsigned A_EXT_W = A_W + 1;
-  localparam int unsigned HI_EXT_W = HI_W + 1;
-  localparam int unsigned LO_EXT_W = LO_W + 1;
-  localparam int unsigned PART_HI_W = A_EXT_W + HI_EXT_W;
-  localparam int unsigned PART_LO_W = A_EXT_W + LO_EXT_W;
-  localparam int unsigned SUM_W = PROD_W;
+  localparam int unsigned B_EXT_W = B_W + 1;
+  localparam int unsigned FULL_W = A_EXT_W + B_EXT_W;
 
-  typedef logic signed [A_EXT_W-1:0] a_ext_t;
-  typedef logic signed [HI_EXT_W-1:0] hi_ext_t;
-  typedef logic signed [LO_EXT_W-1:0] lo_ext_t;
-  typedef logic signed [PART_HI_W-1:0] part_hi_t;
-  typedef logic signed [PART_LO_W-1:0] part_lo_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [PROD_W-1:0] prod_t;
 
   // Extend the operands by their signedness
-  a_ext_t  a_ext;
-  hi_ext_t b_hi_ext;
-  lo_ext_t b_lo_ext;
-  logic    a_sign;
-  logic    b_sign;
+  logic signed [A_EXT_W-1:0] a_ext;
+  logic signed [B_EXT_W-1:0] b_ext;
 
-  assign a_sign   = A_SIGNED & a_i[A_W-1];
-  assign b_sign   = B_SIGNED & b_i[B_W-1];
-  assign a_ext    = {a_sign, a_i};
-  assign b_hi_ext = {b_sign, b_i[B_W-1:LO_W]};
-  assign b_lo_ext = {1'b0, b_i[LO_W-1:0]};
+  assign a_ext = {A_SIGNED & a_i[A_W-1], a_i};
+  assign b_ext = {B_SIGNED & b_i[B_W-1], b_i};
 
-  // Form the half-width products
-  part_hi_t mul_part_hi_s1;
-  part_lo_t mul_part_lo_s1;
-  part_hi_t part_hi_d;
-  part_lo_t part_lo_d;
+  // Reduce the product to a sum and a carry row. The product is taken modulo
+  // 2^PROD_W, so the rows are cut to that width before the addition.
+  logic  [FULL_W-1:0] row_sum;
+  logic  [FULL_W-1:0] row_carry;
+  prod_t              mul_sum_s1;
+  prod_t              mul_carry_s1;
 
-  assign part_hi_d = part_hi_t'(a_ext) * part_hi_t'(b_hi_ext);
-  assign part_lo_d = part_lo_t'(a_ext) * part_lo_t'(b_lo_ext);
+  mz_csa_mul #(
+      .A_W(A_EXT_W),
+      .B_W(B_EXT_W)
+  ) u_csa (
+      .a_i    (a_ext),
+      .b_i    (b_ext),
+      .sum_o  (row_sum),
+      .carry_o(row_carry)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_part_hi_s1 <= '0;
-      mul_part_lo_s1 <= '0;
+      mul_sum_s1   <= '0;
+      mul_carry_s1 <= '0;
     end else if (part_en_i) begin
-      mul_part_hi_s1 <= part_hi_d;
-      mul_part_lo_s1 <= part_lo_d;
+      mul_sum_s1   <= row_sum[PROD_W-1:0];
+      mul_carry_s1 <= row_carry[PROD_W-1:0];
     end
   end
 
-  // Join the halves
-  sum_t sum_d;
-  logic [PROD_W-1:0] mul_prod_s2;
-
-  assign sum_d = (sum_t'(mul_part_hi_s1) <<< LO_W) + sum_t'(mul_part_lo_s1);
+  // Add the rows
+  prod_t mul_prod_s2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_prod_s2 <= '0;
     end else if (join_en_i) begin
-      mul_prod_s2 <= sum_d;
+      mul_prod_s2 <= mul_sum_s1 + mul_carry_s1;
     end
   end
 
   assign prod_o = mul_prod_s2;
+
+  // Tie off the row bits above the product
+  logic unused_rows;
+
+  if (FULL_W > PROD_W) begin : g_unused
+    assign unused_rows = ^{row_sum[FULL_W-1:PROD_W], row_carry[FULL_W-1:PROD_W]};
+  end else begin : g_none
+    assign unused_rows = 1'b0;
+  end
 
 endmodule

@@ -1,7 +1,7 @@
 rtl/mz_pkg.sv
 -f rtl/mz_sim_models.f
 rtl/common/mz_ram_2p.sv
-rtl/ec/mz_ec_csa_mul.sv
+rtl/common/mz_csa_mul.sv
 rtl/ec/mz_ec_lane.sv
 rtl/ec/mz_ec_reduce.sv
 rtl/ec/mz_ec_access.sv

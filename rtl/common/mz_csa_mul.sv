@@ -1,5 +1,5 @@
 // Carry-save signed multiplier
-module mz_ec_csa_mul #(
+module mz_csa_mul #(
     parameter  int unsigned A_W = 26,
     parameter  int unsigned B_W = 10,
     localparam int unsigned P_W = A_W + B_W
