@@ -228,7 +228,7 @@ module mz_shp
   logic tap_valid_s3;
   logic tap_first_s1;
   logic tap_first_s2;
-  logic tap_first_s3;
+  (* keep *) logic [SHP_PHASES-1:0] lane_first_s3;
   logic tap_last_s1;
   logic tap_last_s2;
   logic tap_last_s3;
@@ -236,31 +236,33 @@ module mz_shp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_valid_s1 <= 1'b0;
-      tap_valid_s2 <= 1'b0;
-      tap_valid_s3 <= 1'b0;
-      tap_first_s1 <= 1'b0;
-      tap_first_s2 <= 1'b0;
-      tap_first_s3 <= 1'b0;
-      tap_last_s1  <= 1'b0;
-      tap_last_s2  <= 1'b0;
-      tap_last_s3  <= 1'b0;
-      acc_done_s4  <= 1'b0;
+      tap_valid_s1  <= 1'b0;
+      tap_valid_s2  <= 1'b0;
+      tap_valid_s3  <= 1'b0;
+      tap_first_s1  <= 1'b0;
+      tap_first_s2  <= 1'b0;
+      lane_first_s3 <= '0;
+      tap_last_s1   <= 1'b0;
+      tap_last_s2   <= 1'b0;
+      tap_last_s3   <= 1'b0;
+      acc_done_s4   <= 1'b0;
     end else begin
-      tap_valid_s1 <= fetch_en;
-      tap_valid_s2 <= tap_valid_s1;
-      tap_valid_s3 <= tap_valid_s2;
-      tap_first_s1 <= fetch_en & (fetch_step == '0);
-      tap_first_s2 <= tap_first_s1;
-      tap_first_s3 <= tap_first_s2;
-      tap_last_s1  <= fetch_en & (fetch_step == LAST_STEP);
-      tap_last_s2  <= tap_last_s1;
-      tap_last_s3  <= tap_last_s2;
-      acc_done_s4  <= tap_valid_s3 & tap_last_s3;
+      tap_valid_s1  <= fetch_en;
+      tap_valid_s2  <= tap_valid_s1;
+      tap_valid_s3  <= tap_valid_s2;
+      tap_first_s1  <= fetch_en & (fetch_step == '0);
+      tap_first_s2  <= tap_first_s1;
+      lane_first_s3 <= {SHP_PHASES{tap_first_s2}};
+      tap_last_s1   <= fetch_en & (fetch_step == LAST_STEP);
+      tap_last_s2   <= tap_last_s1;
+      tap_last_s3   <= tap_last_s2;
+      acc_done_s4   <= tap_valid_s3 & tap_last_s3;
     end
   end
 
-  // Multiply and accumulate per phase
+  // Multiply and accumulate per phase. Each lane has its own copy of the
+  // restart flag, kept apart in synthesis, to keep its fan-out off the
+  // accumulators.
   acc_t lane_acc[SHP_PHASES];
 
   for (genvar lane = 0; lane < SHP_PHASES; lane++) begin : g_lane
@@ -272,7 +274,7 @@ module mz_shp
         .part_en_i(tap_valid_s1),
         .prod_en_i(tap_valid_s2),
         .acc_en_i(tap_valid_s3),
-        .acc_load_i(tap_first_s3),
+        .acc_load_i(lane_first_s3[lane]),
         .coef_s1_i(tap_coef_s1[lane]),
         .sym_s1_i(tap_sym_s1),
         .acc_o(lane_acc[lane])

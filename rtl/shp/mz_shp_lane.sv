@@ -59,8 +59,12 @@ module mz_shp_lane
     end
   end
 
-  // Accumulate, restarting at tap zero
-  assign acc_d = acc_load_i ? acc_t'(mul_acc_prod_s3) : acc_q + acc_t'(mul_acc_prod_s3);
+  // Accumulate, restarting at tap zero. The restart clears the accumulator
+  // operand, so no choice follows the adder.
+  acc_t acc_base;
+
+  assign acc_base = acc_load_i ? '0 : acc_q;
+  assign acc_d    = acc_base + acc_t'(mul_acc_prod_s3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
