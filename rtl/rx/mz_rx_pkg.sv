@@ -21,13 +21,13 @@ package mz_rx_pkg;
 
   typedef logic signed [DET_W-1:0] det_t;
 
-  // Update with e(n - 1): operands taken in slots 47 and 0 to 6, written in 3 to 10
+  // Update with e(n - 1), operands in slots 47 and 0 to 6, writes in 3 to 10
   localparam slot_t UPD_READ_FIRST_SLOT = slot_t'(LAST_SLOT);
   localparam slot_t UPD_READ_LAST_SLOT = slot_t'(6);
   localparam slot_t UPD_WRITE_FIRST_SLOT = slot_t'(3);
   localparam slot_t UPD_WRITE_LAST_SLOT = slot_t'(10);
 
-  // Filter and filtered symbols: tap pair i read in slot 26 - i
+  // Filter and filtered symbols, tap pair i read in slot 26 - i
   localparam slot_t PAIR_READ_FIRST_SLOT = slot_t'(11);
   localparam slot_t PAIR_READ_LAST_SLOT = slot_t'(26);
   localparam slot_t XF_ROUND_SLOT = slot_t'(30);
