@@ -90,9 +90,10 @@ coefficients are zero after reset.
 
 The update of tap j with e(n) is written in slot 3 + floor(j / 4) of frame
 n + 1. It subtracts its step from the coefficient as it stands in that
-slot, so a window write in an earlier slot is kept and the step is applied
-to the written value. A window write in the same slot wins, and the update
-of that tap is lost. The conditions are taken at fixed points:
+slot. If you write the tap through the window in an earlier slot, your value
+is kept and the step is applied to it. A window write in the same slot wins,
+and the update of that tap is lost. The conditions are taken at fixed
+points:
 
 - the state, ``SEQ_STATUS.FFE_ON``, the segment guard and
   ``RX_FFE_CTRL.MU_SHIFT`` as they stand in slot 47 of frame n
@@ -104,8 +105,8 @@ and a(n) are taken as zero.
 
 The filter and the filtered symbols of the echo canceller read tap pair i
 (taps 2i and 2i + 1) in slot 26 - i of frame n and use the same value for
-both. A window write that completes in slots 11 to 25 therefore reaches z(n)
-and xf(n) only for the pairs read after it.
+both. If you write through the window in slots 11 to 25, z(n) and xf(n) see
+the new value only for the pairs read after the write.
 
 Timing recovery
 ---------------
@@ -343,7 +344,8 @@ in slots 0 to 10, so a window read in slots 11 to 47 returns the values that
 form z(n) and y(n). Tap pair 0 is read last, in slot 26, because tap 1
 needs residual_1(n). Tap 0 is multiplied in slots 34 and 35, when
 residual_0(n) arrives, as the deadline table of the echo canceller
-specification gives.
+specification gives. The receive unit hands xf_0(n) and xf_1(n) to the echo
+canceller in slot 31 and z(n) to the decision unit in slot 38.
 
 A global or pair reset clears every value of this document, the histories
 of residuals, decisions and symbols included, and puts the deframer in
