@@ -118,6 +118,10 @@ module mz_pair_regs
   logic                          state_change;
   logic                          manual_commit;
   logic                          rate_load;
+  logic                          rate_load_due;
+  logic                          rate_load_pending_q;
+  bits_t                         far_bits_q;
+  bits_t                         far_bits;
   data_index_t                   rx_data_index;
 
   irq_t                          irq_event;
@@ -273,8 +277,29 @@ module mz_pair_regs
   end
 
   // The first good export frame writes both copies of RX_BITS, over an
-  // APB write of RATE in the same cycle
+  // APB write of RATE in the same cycle. The active copy takes it at the
+  // next frame boundary, because active rates change only there.
   assign rate_load = tcs_event_i.rate_load & ~in_reset_q;
+  assign rate_load_due = rate_load | rate_load_pending_q;
+  assign far_bits = rate_load ? tcs_status_i.far_bits : far_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_load_pending_q <= 1'b0;
+    end else if (in_reset_d || boundary) begin
+      rate_load_pending_q <= 1'b0;
+    end else if (rate_load) begin
+      rate_load_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_bits_q <= BITS_RESET;
+    end else if (rate_load) begin
+      far_bits_q <= tcs_status_i.far_bits;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -482,8 +507,8 @@ module mz_pair_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_bits_q <= BITS_RESET;
-    end else if (rate_load) begin
-      rx_bits_q <= tcs_status_i.far_bits;
+    end else if (boundary && rate_load_due && !in_reset_d) begin
+      rx_bits_q <= far_bits;
     end else if (commit_now) begin
       rx_bits_q <= rx_bits_stage_d;
     end else if (rx_index_hit) begin
