@@ -499,7 +499,9 @@ and ``EC_UPD_LAST`` are also reloaded after every pass. A write to
 or FAIL. The RW registers of this table keep their values, both copies where
 staged, through a pair reset, and every other register of this table takes
 its reset value. The sequencer writes both copies of ``RATE.RX_BITS`` when it
-receives the far end's first good export frame.
+receives the far end's first good export frame. The staged copy is written
+at once and the active copy at the next frame boundary, because the active
+rates change only at frame boundaries.
 
 In the FFE window, the word of tap ``RX_FFE_CTRL.REF_TAP`` reads the active
 ``RX_FFE_REF.VALUE``, and a write to it completes with an error. An access
@@ -535,6 +537,7 @@ FFE or DFE write and that tap's LMS update       In one cycle, the written value
 Deframer and APB write one staging-bank tap      In one cycle, the deframer's value is kept
 Deframer and APB write ``RATE`` in one cycle     ``RX_BITS`` takes the far end's rate and
                                                  ``TX_BITS`` the written value
-Deframer's rate load and ``COMMIT`` at one       Both copies of ``RX_BITS`` take the far end's
-frame boundary                                   rate, and ``TX_BITS`` the committed value
+Deframer's rate load and ``COMMIT`` in one       The active ``RX_BITS`` takes the far end's rate
+frame                                            at the boundary, and ``TX_BITS`` the committed
+                                                 value
 ================================================ =================================================
