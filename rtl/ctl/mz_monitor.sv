@@ -17,8 +17,9 @@ module mz_monitor
     output mon_t                           mon_o
 );
 
-  // The squares are ready in the slot before the difference slot
-  localparam slot_t DIFF_SLOT = slot_t'(43);
+  // The error arrives in slot 40 and its square is ready in the value slot
+  localparam slot_t VALUE_SLOT = slot_t'(42);
+  localparam slot_t STEP_SLOT = slot_t'(43);
   localparam slot_t UPDATE_SLOT = slot_t'(44);
   localparam int unsigned SQ_RES_W = 2 * RES_W;
   localparam int unsigned SQ_ERR_W = 2 * ERR_W;
@@ -35,12 +36,13 @@ module mz_monitor
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [GROWTH_DIFF_W-1:0] growth_diff_t;
 
-  logic                           diff_en_q;
+  logic                           value_en_q;
+  logic                           step_en_q;
   logic                           update_en_q;
 
   res_t                           dg_q;
   res_t                           residual_q;
-  err_t                           err_q;
+  err_t                           err_operand;
   logic         [PM_GROWTH_W-1:0] growth_q;
   logic                           growth_seen_q;
   logic                           data_prev_q;
@@ -49,9 +51,10 @@ module mz_monitor
   logic         [   SQ_RES_W-1:0] residual_square;
   logic         [   SQ_ERR_W-1:0] err_square;
   power_t       [     POWERS-1:0] value;
+  power_t       [     POWERS-1:0] value_q;
   power_t       [     POWERS-1:0] power_q;
-  diff_t        [     POWERS-1:0] diff_q;
-  diff_t        [     POWERS-1:0] step;
+  diff_t        [     POWERS-1:0] step_q;
+  diff_t        [     POWERS-1:0] diff;
   growth_avg_t                    growth_avg_q;
 
   logic                           take;
@@ -62,19 +65,21 @@ module mz_monitor
   growth_diff_t                   growth_step;
   logic                           unused_bits;
 
-  // Decode the difference and update slots one slot ahead
+  // Decode the value, step and update slots one slot ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_en_q   <= 1'b0;
+      value_en_q  <= 1'b0;
+      step_en_q   <= 1'b0;
       update_en_q <= 1'b0;
     end else begin
-      diff_en_q   <= (frame_i.slot == DIFF_SLOT - 1'b1);
+      value_en_q  <= (frame_i.slot == VALUE_SLOT - 1'b1);
+      step_en_q   <= (frame_i.slot == STEP_SLOT - 1'b1);
       update_en_q <= (frame_i.slot == UPDATE_SLOT - 1'b1);
     end
   end
 
-  // Take the phase-0 values and the error of the symbol. A value that is
-  // not given before the update counts as zero.
+  // Take the phase-0 values of the symbol. A value that is not given before
+  // the update counts as zero.
   assign take = in_reset_i | update_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,15 +95,9 @@ module mz_monitor
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else if (take) begin
-      err_q <= '0;
-    end else if (err_i.valid) begin
-      err_q <= err_i.e;
-    end
-  end
+  // Square the error straight from the decision unit's flops, so that it is
+  // ready in the value slot. It is zero in every other cycle.
+  assign err_operand = err_i.valid ? err_i.e : '0;
 
   // Square from the flops in two stages
   mz_nlms_mul #(
@@ -144,8 +143,8 @@ module mz_monitor
       .rst_ni   (rst_ni),
       .part_en_i(1'b1),
       .join_en_i(1'b1),
-      .a_i      (err_q),
-      .b_i      (err_q),
+      .a_i      (err_operand),
+      .b_i      (err_operand),
       .prod_o   (err_square)
   );
 
@@ -162,21 +161,29 @@ module mz_monitor
   assign unused_bits = ^{dg_square[SQ_SHIFT-1:0], residual_square[SQ_SHIFT-1:0],
                          growth_step[GROWTH_AVG_W], frame_i.last};
 
-  // Form each difference a slot ahead of the update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_q <= '0;
-    end else if (diff_en_q) begin
-      for (int i = 0; i < POWERS; i++) begin
-        diff_q[i] <= diff_t'({1'b0, value[i]}) - diff_t'({1'b0, power_q[i]});
-      end
+      value_q <= '0;
+    end else if (value_en_q) begin
+      value_q <= value;
     end
   end
 
-  // Leak towards the new value with a rounding-down shift
+  // Leak towards the new value with a rounding-down shift, the step a slot
+  // ahead of the update
   always_comb begin
     for (int i = 0; i < POWERS; i++) begin
-      step[i] = diff_q[i] >>> ((i == PWR_ED) ? ed_shift_i : mon_shift_i);
+      diff[i] = diff_t'({1'b0, value_q[i]}) - diff_t'({1'b0, power_q[i]});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (step_en_q) begin
+      for (int i = 0; i < POWERS; i++) begin
+        step_q[i] <= diff[i] >>> ((i == PWR_ED) ? ed_shift_i : mon_shift_i);
+      end
     end
   end
 
@@ -187,7 +194,7 @@ module mz_monitor
       power_q <= '0;
     end else if (update_en_q) begin
       for (int i = 0; i < POWERS; i++) begin
-        power_q[i] <= power_q[i] + step[i][POWER_W-1:0];
+        power_q[i] <= power_q[i] + step_q[i][POWER_W-1:0];
       end
     end
   end
