@@ -210,9 +210,9 @@ PWR + ((V - PWR) >> K) with a rounding-down shift. V is min(v^2 >> 6,
 ``MON_PWR_E`` / 2^30 is the mean square slicer error, and during echo
 training the ratio ``MON_PWR_D`` / ``MON_PWR_R`` is the ERLE.
 
-The monitors take the phase-0 values dg_0(n) and residual_0(n) and the error
-e(n) given up to slot 40 of frame n. A value that is not given in a frame
-counts as zero.
+The monitors take the phase-0 values dg_0(n) and residual_0(n) given up to
+slot 39 of frame n and the error e(n) given in slot 40. A value that is not
+given in a frame counts as zero.
 
 ``MON_PM_GROWTH`` is a 24-bit leaky average of the growth of the best path
 metric (receiver specification) in units of 2^-8, updated as
