@@ -84,5 +84,12 @@ Weaknesses found
 - The equivalence proof of mutant m021 (receiver front end) has not been
   shown to fail on a planted fault of its own. The same check on the echo
   canceller's miter failed as it should.
+- In ``make synth-reduced`` the monitors' power update is the worst path of
+  the netlist before repair (-1.92 ns, a 32-bit ripple adder behind the
+  update enable), ahead of the echo lane (-1.79 ns). The synthesis estimate
+  of the same run meets the clock with 0.34 ns to spare.
+- The sequencer's decisions, guards, monitors and snapshots have been run
+  only in a throwaway harness of the control unit, against the startup
+  specification. No testbench of the project checks them yet.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
