@@ -203,6 +203,13 @@ Weaknesses found
   specification does not say which sum sees a write in slots 11 to 35.
 - The floating-point model leaves out snapshots, so the data-mode MSE figure
   must be measured without them.
+- In ``make synth-reduced`` the monitors' power update is the worst path of
+  the netlist before repair (-1.92 ns, a 32-bit ripple adder behind the
+  update enable), ahead of the echo lane (-1.79 ns). The synthesis estimate
+  of the same run meets the clock with 0.34 ns to spare.
+- The sequencer's decisions, guards, monitors and snapshots have been run
+  only in a throwaway harness of the control unit, against the startup
+  specification. No testbench of the project checks them yet.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
 - The top-level testbench does not run the receiver's slicer and decoder
