@@ -21,12 +21,6 @@ export receiver, receive payload FIFO)       stays idle, and the
                                              states) writes unchanged coefficients.
 Trellis decoder in the top level             The decoder is built and passes its unit testbench,
                                              but it is not yet instantiated in the decision unit.
-Segment guards in manual mode                The guards are given only while the sequencer runs.
-                                             The startup specification gives them in manual mode
-                                             too, but the testbench passes no guard to the model,
-                                             so the echo tests that train in manual mode would
-                                             fail. The guard follows the specification once the
-                                             enable term is taken out of the guard output.
 FFE and DFE windows                          Mapped and passed to the receiver and decision unit,
                                              which answer them once they are built. Until then
                                              an access to them waits without end.

@@ -447,7 +447,7 @@ module mz_seq
   assign energy_o     = energy_q;
   assign fail_cause_o = fail_cause_q;
   assign count_o      = count_q;
-  assign guard_o      = guard_q & enable_i & ~manual_i;
+  assign guard_o      = guard_q;
   assign ffe_on_o     = ffe_on_q;
   assign ack_sent_o   = ack_sent_q;
 
