@@ -3,5 +3,3 @@
 // The shaper's write slots follow from its pipeline depth; the checker holds it to these constants
 lint_off -rule UNUSEDPARAM -file "*rtl/mz_pkg.sv" -match "*DAC_PER_SYM*"
 lint_off -rule UNUSEDPARAM -file "*rtl/mz_pkg.sv" -match "*SHP_PUSH_SLOT*"
-// The trellis decoder uses this width and is not yet instantiated in the top level
-lint_off -rule UNUSEDPARAM -file "*rtl/mz_pkg.sv" -match "*PM_GROWTH_W*"

@@ -27,6 +27,20 @@ rtl/nlms/mz_nlms_delta.sv
 rtl/nlms/mz_nlms.sv
 rtl/rx/mz_rx_front.sv
 rtl/rx/mz_rx.sv
+rtl/tcs/mz_tcs_vit_pkg.sv
+rtl/tcs/mz_tcs_pkg.sv
+rtl/tcs/mz_tcs_branch.sv
+rtl/tcs/mz_tcs_acs.sv
+rtl/tcs/mz_tcs_vit_best.sv
+rtl/tcs/mz_tcs_vit_store.sv
+rtl/tcs/mz_tcs_traceback.sv
+rtl/tcs/mz_tcs_descrambler.sv
+rtl/tcs/mz_tcs_viterbi.sv
+rtl/tcs/mz_tcs_mode.sv
+rtl/tcs/mz_tcs_slicer.sv
+rtl/tcs/mz_tcs_dfe.sv
+rtl/tcs/mz_tcs_deframer.sv
+rtl/tcs/mz_tcs_rx_fifo.sv
 rtl/tcs/mz_tcs.sv
 rtl/ctl/mz_frame_timer.sv
 rtl/ctl/mz_apb_slave.sv
