@@ -6,6 +6,10 @@ rtl/checkers/mz_ram_2p_checker.sv
 rtl/checkers/mz_ec_checker.sv
 rtl/checkers/mz_nlms_checker.sv
 rtl/checkers/mz_rx_checker.sv
+rtl/checkers/mz_tcs_checker.sv
+rtl/checkers/mz_tcs_dfe_checker.sv
+rtl/checkers/mz_tcs_rx_fifo_checker.sv
+rtl/checkers/mz_tcs_viterbi_checker.sv
 rtl/checkers/mz_apb_checker.sv
 rtl/checkers/mz_ctl_checker.sv
 rtl/checkers/mz_binds.sv

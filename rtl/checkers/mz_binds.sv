@@ -13,6 +13,10 @@ bind mz_ram_2p mz_ram_2p_checker #(
 bind mz_ec mz_ec_checker #(.LANES(LANES)) u_ec_checker (.*);
 bind mz_nlms mz_nlms_checker #(.DIV_W(DIV_W)) u_nlms_checker (.*);
 bind mz_rx mz_rx_checker u_rx_checker (.*);
+bind mz_tcs mz_tcs_checker u_tcs_checker (.*);
+bind mz_tcs_dfe mz_tcs_dfe_checker u_dfe_checker (.*);
+bind mz_tcs_rx_fifo mz_tcs_rx_fifo_checker u_rx_fifo_checker (.*);
+bind mz_tcs_viterbi mz_tcs_viterbi_checker u_viterbi_checker (.*);
 bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
 bind mz_pair_regs mz_ctl_checker #(.RX_INDEX_PRESENT(RX_INDEX_PRESENT)) u_ctl_checker (.*);
 
