@@ -15,13 +15,15 @@ Equalizer and timing loop                    Specified in the receiver specifica
                                              ``pll_phase_o`` stays zero, the FFE window answers
                                              with an error, and the echo canceller's filtered
                                              symbols are tied to zero.
-Decision unit (feedback equalizer, slicers,  Specified, not built. The DFE window answers with an
-export receiver, receive payload FIFO)       error, the receive payload port stays idle, and the
-                                             slicer error into the step control is tied to zero,
-                                             so the decision-directed echo update (full-duplex
-                                             states) writes unchanged coefficients.
-Trellis decoder in the top level             The decoder is built and passes its unit testbench,
-                                             but it is not yet instantiated in the decision unit.
+Decision unit at the top level               Built with the trellis decoder inside it, but the
+                                             equalizer gives it no z(n), so no top-level test
+                                             reaches it and its outputs stay idle. Until the
+                                             model and the top-level tests cover it, its
+                                             arithmetic has been checked only against a
+                                             throwaway harness and its bound checkers. The
+                                             control unit does not yet open the DFE window, take
+                                             ``RX_DATA_INDEX`` for the indexed commit, or load
+                                             ``RATE.RX_BITS`` on the rate-load event.
 Sequencer, snapshots and monitors            Specified in the startup specification, not built.
                                              With ``MODE.MANUAL`` clear a pair stays in IDLE, so
                                              every state is set through ``MODE.MANUAL``. The
@@ -85,4 +87,8 @@ Weaknesses found
   shown to fail on a planted fault of its own. The same check on the echo
   canceller's miter failed as it should.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
-  decision unit and the sequencer, which are not built.
+  decision unit and the sequencer. The sequencer is not built.
+- A window read of the DFE coefficients completes at once, also while a
+  snapshot of them is requested but not yet in force. The wait that the
+  startup specification gives for such a read must come from the control
+  unit, which knows the request.

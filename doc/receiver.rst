@@ -150,11 +150,26 @@ slot 37 of frame n + 1, so every term of S(n + 1) is known at the start of
 frame n + 1. The whole sum is formed ahead, after the update, and the
 one-symbol feedback deadline has 46 slots to spare.
 
+The update of frame n + 1 writes taps 1 to 8 in slot 0, taps 9 to 16 in
+slot 1 and so on up to taps 57 to 64 in slot 7. It uses the mu_b in force in
+frame n, the frame of e(n). The sum reads taps 1 to 4 in slot 8, taps 5 to 8
+in slot 9 and so on up to taps 61 to 64 in slot 23, so a window write is part
+of S(n) only when it completes before the slot that reads its tap.
+
+The decision history holds one bit per symbol, shifted in with every
+decision in every mode. The bit is 1 when y(n) is zero or positive, which in
+data mode is the sign of the tentative decision. A reset clears the history,
+and a cleared bit counts as a(n - k) = -0.5.
+
 Decision unit in DATA
 ---------------------
 
 The receiver enters data mode with the symbol after the far end's marker
-(startup specification), and from then on y(n) = z(n). The far end's
+(startup specification), and from then on y(n) = z(n). Data mode also holds
+in every frame whose state is DATA. It ends when the state is none of
+DFE_EXPORT, SWITCHOVER and DATA, in the first frame of every entry into
+DFE_EXPORT, and while the pair is in reset. Whether symbol n is in data mode
+is decided in slot 38 of frame n. The far end's
 precoder wraps its output, so z(n) lies on the extended constellation, and
 every slicer below works modulo 2. b is the receive rate of the symbol
 (``RATE.RX_BITS`` in force for its receive DATA symbol index), M = 2^(b+1)
@@ -165,8 +180,9 @@ Tentative decision
 
 The tentative decision is the nearest odd multiple of h,
 a(n) = 2h floor(y(n) / 2h) + h, and e(n) = y(n) - a(n), which lies in
-[-h, h). It drives the equalizer, the echo canceller and the timing loop as
-in training. The feedback equalizer is off in data mode.
+[-h, h). a(n) is taken from y(n) as it is, without reduction modulo 2, so it
+can lie outside [-1, 1) when y(n) does. It drives the equalizer, the echo
+canceller and the timing loop as in training. The feedback equalizer is off in data mode.
 
 Branch metrics
 ~~~~~~~~~~~~~~
@@ -203,7 +219,9 @@ On a tie it keeps the predecessor with s2 = 0. It stores the kept s2 as the
 survivor bit of the state. The best state is the one with the smallest
 metric, and on a tie the lowest-numbered one. At receive DATA symbol 0 the
 metric of state 0 is 0 and every other metric is 16256, because the far
-end's encoder starts in state 0.
+end's encoder starts in state 0. Receive DATA symbol 0 is the first symbol of
+each run of data mode. The wrap of ``RX_DATA_INDEX`` to zero does not
+restart the decoder.
 
 The modular comparison is exact because no two compared metrics differ by
 2^16 or more. Every state can be reached from every state in exactly four
@@ -237,13 +255,15 @@ beat carries b as its bit count.
 
 The beat of a symbol sliced in frame N enters the 16-beat receive FIFO at
 the edge that ends slot 45 of frame N + 48. A beat that finds the FIFO full
-is dropped and counted as an overrun (interface specification). When data
-mode ends, the decoder is cleared and the beats not yet released are
-discarded.
+is dropped and counted as an overrun (interface specification). A beat
+that arrives in a cycle in which a beat leaves the full FIFO takes its place
+and is not dropped. When data mode ends, the decoder is cleared and the beats
+not yet released are discarded. Beats already in the FIFO stay there.
 
 The growth of the best metric, (PM_best(n) - PM_best(n - 1)) mod 2^17, lies
 in [0, B]. It feeds the path-metric monitor that detects a lost far end
 (startup specification). For symbol 0 the previous value is taken as 0.
+The growth of symbol n is a one-cycle pulse in slot 45 of frame n.
 
 Export frame receiver
 ---------------------
@@ -253,7 +273,10 @@ frames and its marker. The bit of symbol n is 1 when a(n) = +0.5. The bits
 are descrambled with the far end's training polynomial,
 e(n) = s(n) xor s(n - k) xor s(n - 15), where k is 14 if the far end is the
 master and 11 if it is the slave. The descrambler is self-synchronizing and
-runs every symbol.
+runs every symbol. Its history is zero after a reset. The deframer takes the
+bits of training-mode symbols in DFE_EXPORT and SWITCHOVER only, so it
+stops with the marker and keeps its state until the next entry into
+DFE_EXPORT.
 
 The deframer has three states. It starts in SEARCH, with every flag below
 clear, when the pair enters DFE_EXPORT.
@@ -270,6 +293,8 @@ good frame the flag ``HOLD_FAR`` is set, both copies of ``RATE.RX_BITS``
 take the header rate, and the position is locked. Later frames write
 nothing. A good frame with its acknowledge bit set sets ``FAR_ACK``. Good
 and bad frames are counted in ``CNT_EXPORT_GOOD`` and ``CNT_EXPORT_BAD``.
+``FAR_BITS`` shows the header rate of the last good frame, and it is cleared
+with the flags.
 The deframer then moves to POSITION.
 
 POSITION. The bit after a frame's CRC is a frame position. If the 32 bits
@@ -278,8 +303,12 @@ Otherwise, if at least 112 of the 128 bits from the position are one, it
 has found the far end's marker. It sets ``FAR_MARKER``, and the receiver
 enters data mode with the next symbol. Otherwise, with the position locked,
 it waits for the next position 1080 bits later, and without the lock it
-moves to SEARCH. The marker is recognized only at a frame position, because
-the coefficient field can hold long runs of ones.
+moves to SEARCH after the 128th bit. The marker is recognized only at a
+frame position, because the coefficient field can hold long runs of ones.
+
+Each staging-bank write and each event of the export frame receiver is a
+one-cycle pulse in slot 41 of the frame whose bit completed it. The flags
+change at the edge that ends slot 40.
 
 Slot plan
 ---------
@@ -301,7 +330,10 @@ residual_1(n)                                       13
 Equalizer sum of taps 1 to 31                       14 to 33
 d_0(n) drained                                      20
 DC removal, gain, dg_0(n)                           21 to 24
+Slicer input y(n)                                   38
+Decision a(n) and error e(n)                        39
 Branch metrics (data mode)                          40
+Export frame receiver, bit of symbol n              40
 Timing detector m(n)                                40 to 42
 Add-compare-select                                  41
 Best state                                          42, 43
