@@ -128,7 +128,8 @@ module mz_tcs
       .far_bits_o  (far_bits)
   );
 
-  // Trellis decoder, cleared outside data mode
+  // Trellis decoder, cleared outside data mode. A growth still in flight
+  // when data mode ends in mid-frame is dropped with the symbol it belongs to.
   logic                       vit_clear;
   rx_beat_t                   vit_fifo_beat;
   logic     [PM_GROWTH_W-1:0] vit_growth;
@@ -177,7 +178,7 @@ module mz_tcs
           export_good: deframer_good,
           export_bad: deframer_bad,
           rate_load: deframer_rate_load,
-          growth_valid: vit_growth_valid,
+          growth_valid: vit_growth_valid & data,
           growth: vit_growth
       };
 
