@@ -39,24 +39,32 @@ module mz_adc_fifo
   logic started_q;
 
   // Read at a drain slot
-  logic drain_phase1;
-  logic drain_phase0;
+  logic drain_phase1_q;
+  logic drain_phase0_q;
   logic read_req;
   logic read_pop;
   logic read_empty;
   owed_t discard_read;
   count_t count_read;
 
-  assign drain_phase1 = (frame_i.slot == ADC_DRAIN1_SLOT);
-  assign drain_phase0 = (frame_i.slot == ADC_DRAIN0_SLOT);
-  assign read_req = started_q & ~in_reset_i & (drain_phase1 | drain_phase0);
+  // Decode the drain slots one slot ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_phase1_q <= 1'b0;
+      drain_phase0_q <= 1'b0;
+    end else begin
+      drain_phase1_q <= (frame_i.slot == ADC_DRAIN1_SLOT - slot_t'(1));
+      drain_phase0_q <= (frame_i.slot == ADC_DRAIN0_SLOT - slot_t'(1));
+    end
+  end
+  assign read_req = started_q & ~in_reset_i & (drain_phase1_q | drain_phase0_q);
   assign read_pop = read_req & (count_q != '0);
   assign read_empty = read_req & (count_q == '0);
   assign discard_read = (read_empty && discard_q != OWED_MAX) ? discard_q + 1'b1 : discard_q;
   assign count_read = read_pop ? count_q - 1'b1 : count_q;
 
   assign rd_o.valid = read_req;
-  assign rd_o.phase = drain_phase1;
+  assign rd_o.phase = drain_phase1_q;
   assign rd_o.sample = read_pop ? mem_q[rd_ptr_q] : SAMPLE_ZERO;
 
   // Write an owed zero. Zeros are owed only while the FIFO is full, so the
