@@ -42,18 +42,28 @@ Targets not met
 ================================== ========================= ===================================
 Target                             Best figure               Reason
 ================================== ========================= ===================================
-96 MHz at the slow corner,         -2.17 ns worst setup      Measured by ``make synth`` with
-full design                        slack (synthesis           wire loads estimated for the whole
-                                   estimate); -1.99 ns in     die. Two rounds of pipelining
-                                   one intermediate run       (index commit, counters,
-                                                              reciprocal operands, echo row
-                                                              control, DC update) brought it from
-                                                              -3.23 ns. The worst path left is
-                                                              the echo lane's first multiply
-                                                              stage behind the per-lane clear
-                                                              gating. The frame timer's slot
-                                                              still fans out to all pairs from
-                                                              one flop.
+96 MHz at the slow corner,         -1.31 ns worst setup      Measured by ``make synth``, with
+full design                        slack (synthesis          wire loads estimated for the whole
+                                   estimate); -2.24 ns in    die. The one-pair build meets the
+                                   the last run              clock with 0.23 ns to spare
+                                                             (``make synth-reduced``). In the
+                                                             last full run the worst path takes
+                                                             13.10 ns, of which 7.44 ns are cell
+                                                             delay and 5.67 ns the wire-load
+                                                             estimate. Every multiply starts at
+                                                             flops, and the first multiply
+                                                             stages of the echo lanes and the
+                                                             step control end in carry-save
+                                                             rows. The worst paths left are
+                                                             single carry-propagate additions:
+                                                             the echo lane's product and
+                                                             accumulation, the reciprocal's
+                                                             final shift, and the receiver's DC
+                                                             removal, which reads its shift from
+                                                             the control unit's registers across
+                                                             the unit boundary. The figure moves
+                                                             by up to 0.9 ns between runs of
+                                                             nearly the same design.
 Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
                                    branch                     is not yet in CI because not every
                                                               unit runs at the top level. The test
@@ -72,9 +82,17 @@ Weaknesses found
 - The 55 dB ERLE target is met with about 1.7 dB of margin. The test shaper
   overshoots full scale on 2-PAM training, and the saturated DAC samples limit
   the cancellation (test loop specification).
-- One echo canceller is about 89,000 cells per pair (``make synth``), well
+- One echo canceller is about 112,000 cells per pair (``make synth``), well
   above the plan's estimate of 50,000, so the layout must run at reduced
-  ``LANES``.
+  ``LANES``. The carry-save rows of the lane products account for about
+  24,000 of them.
+- The transmitter's acknowledge pulse, export bank load and deframer write
+  are asserted in the transmitter checker, but no test reaches them yet,
+  because the control unit ties the export load and the acknowledge to zero
+  and the decision unit ties the deframer write to zero.
+- An echo-window access is taken in the slot that equals its row. This
+  compare of the shared slot count enables the access registers and is left
+  in place, because the row comes with the request.
 - An echo-window access that is waiting when a pair reset begins is aborted
   by a path that cannot be reached through the single APB port, so it is
   checked only by the unit testbench's reset tests.
