@@ -24,25 +24,31 @@ not exist yet.
      - The slicer input is y(n) = z(n) minus the feedback sum, and the error
        e(n) = y(n) minus a(n) drives the equalizer, the feedback equalizer,
        the timing loop and the MSE monitor.
-     - Planned: loop with a large first postcursor, b_1 converges to the
-       channel's value and the MSE monitor matches the model
+     - b2b_postcursor: postcursor loop back to back, b_1 and the MSE
+       monitor against the floating-point model. Fails until the equalizer
+       and decision unit are built.
    * - An adaptive T/2 equalizer rebuilds its target at any sampling phase, so
        the timing detector has no stable point and the phase word drifts.
      - serious
      - The reference tap is fixed and never adapted, the equalizer starts only
        after a programmed count into FAR_TRAIN, and the detector works on
        y(n).
-     - Planned: floating-point run showing the phase settles on every test
-       loop, and bounded phase wander in the long data-mode runs
+     - b2b_data_short, b2b_data_medium and b2b_data_long: phase word
+       wander over 3,000 DATA symbols on each test loop. Fails until the
+       timing loop is built. Planned: floating-point run showing the phase
+       settles on every test loop
    * - Both ends send the same training sequence, offset by less than the
        canceller span, so in DUPLEX_TRAIN the canceller learns and removes the
        far-end signal.
      - serious
      - Master and slave use different polynomials for training and for the
        DATA scrambler.
-     - tx_training_export for each role's training sequence. Planned:
-       back-to-back DUPLEX_TRAIN with loop delays inside the span, ERLE and
-       MSE against the model
+     - tx_training_export for each role's training sequence.
+       b2b_duplex_short, b2b_duplex_medium and b2b_duplex_long: DUPLEX_TRAIN
+       back to back with loop delays inside the span, ERLE against the
+       fixed-point model, MSE against the floating-point model and the
+       slicer power held. Fails until the equalizer and decision unit are
+       built.
    * - Ends on separate references drift apart at ppm rates, the echo seen at
        a moving phase outruns the tracking canceller, and the ADC FIFO margin
        runs out.
@@ -82,8 +88,10 @@ not exist yet.
        and any access in that window or still waiting completes with an error
        and no effect.
      - reset_mid_traffic for the transmit windows, ec_window for the echo
-       window in every slot and right after a pair reset request. Planned:
-       the FFE and DFE windows, and echo accesses around a global reset
+       window in every slot and right after a pair reset request,
+       coef_resets for the echo, FFE and DFE windows through pair resets
+       written in every slot and through global resets, each with an access
+       from the first cycle after the reset
    * - After a silence the leaky power estimate lags the delay line, and with
        a leak shift of 10 the step reaches about 2.7 times its steady value
        and the coefficients saturate.
@@ -98,7 +106,8 @@ not exist yet.
      - minor
      - A status bit shows the snapshot in force, and reads of a selected set
        wait until it is.
-     - Planned: reads in the slots right after the request
+     - snap_reads: a read of the echo, FFE or DFE set right after
+       ``SNAP_REQ`` written in every slot waits until the hold is in force
    * - One echo canceller, about 50,000 cells, is larger than one layout run
        handles.
      - serious
@@ -134,8 +143,11 @@ not exist yet.
        ECHO_TRAIN from the residual. The echo canceller and step control
        implement both sources. The equalizer and slicer that feed the
        decision source are not built.
-     - Planned: DUPLEX_TRAIN and DATA runs, bit-exact, with ERLE and MSE
-       against the floating-point model
+     - b2b_duplex_* and b2b_data_*: DUPLEX_TRAIN and DATA back to back,
+       bit-exact against the fixed-point model on two pairs of each chip,
+       ERLE against the fixed-point model and MSE against the
+       floating-point model. Fails until the equalizer and decision unit
+       are built.
    * - Resetting the pair that disciplines a slave chip's PLL took the other
        pairs down.
      - serious
@@ -147,14 +159,16 @@ not exist yet.
      - serious
      - Fixed by zero substitution and discard counts. The testbench models the
        FIFOs from the converter ports.
-     - adc_fifo_errors, dac_underflow_align
+     - adc_fifo_errors, dac_underflow_align, fifo_rate_offset for a
+       sustained converter rate offset on one pair with the others bit-exact
    * - A pair reset at one end could not retrain because the far end never
        left DATA.
      - serious
      - Fixed in the specification by loss-of-signal detection, which returns
-       the far end to SILENCE. Sequencer not built.
-     - Planned: back-to-back pair reset of one end in DATA, both ends back in
-       DATA
+       the far end to SILENCE. The sequencer implements it.
+     - los_ref_move for the loss detection at one end, its return to
+       SILENCE and the move of the timing reference. Planned: back-to-back
+       pair reset of one end in DATA, both ends back in DATA
    * - A rate change lost payload bits because beats carried no bit count.
      - serious
      - Fixed by ``tx_payload_bits_o`` and ``rx_payload_bits_o``.

@@ -1,0 +1,508 @@
+// One end of a back-to-back link
+
+typedef struct {
+  int data;
+  int bits;
+} b2b_beat_t;
+
+class mz_b2b_end;
+  int chip;
+  int pair;
+  string label;
+
+  // State in force, and a change committed for a later frame
+  int state = ST_IDLE;
+  longint unsigned state_since;
+  int pending_state = -1;
+  longint unsigned pending_frame;
+
+  // Receive settings as programmed
+  int gain = RX_GAIN_RESET;
+  int ref_tap = 10;
+  int ref_value = 'h040000;
+  int ffe_mu = 10;
+  int dfe_mu = 10;
+  int ffe_start = 4096;
+  int guard = 1024;
+  int mon_shift = 10;
+  int rx_bits = 6;
+  bit with_next;
+  longint tau;
+  int noise_seed;
+
+  // Derived schedule of the symbol in progress
+  bit ffe_on;
+  bit data_mode;
+  longint unsigned data_frame;
+  longint unsigned rx_symbols;
+  int model_pair = -1;
+
+  // ADC FIFO reference, components of every sample written
+  longint unsigned adc_written;
+  bit adc_started;
+  int fifo_value[$];
+  longint fifo_echo[$];
+  longint fifo_other[$];
+  int d1;
+  int d0;
+  int x;
+  bit x_on;
+  real model_e;
+
+  // Fixed-point model of the ends it holds: transmitter, front end, echo
+  // canceller, equalizers and decision unit
+  bit tx_beat_valid;
+  int tx_beat;
+  int tx_bits = 6;
+  longint unsigned preload_frame = '1;
+  int model_x;
+  int model_z;
+  int model_y;
+  int model_a;
+  int model_e_fixed;
+  int model_res[2];
+  int model_dg[2];
+  int model_xf[2];
+  int model_theta;
+  bit z_seen;
+  int z_value;
+  bit xf_seen;
+  int xf_value[2];
+  int residual_dg[2];
+  longint unsigned compared[string];
+  longint unsigned mismatched[string];
+  longint drained_echo[$];
+  longint drained_other[$];
+
+  // Observations of the frame in progress
+  bit residual_seen[2];
+  int residual[2];
+  bit dec_seen;
+  int dec_y;
+  int dec_a;
+  int dec_e;
+  longint unsigned missing_residual;
+  longint unsigned missing_dec;
+  longint unsigned extra_dec;
+
+  // Measurement windows
+  bit mse_on;
+  real mse_design;
+  real mse_float;
+  longint unsigned mse_symbols;
+  real mon_float;
+  bit erle_on;
+  real erle_echo;
+  real erle_rest;
+  longint unsigned erle_samples;
+  longint frame_echo0;
+  longint frame_other0;
+  real model_erle_echo;
+  real model_erle_rest;
+  bit power_on;
+  real power_sum;
+  longint unsigned power_symbols;
+  real power_windows[$];
+  int power_window = 500;
+  bit phase_on;
+  int phases[$];
+
+  // Payload: beats sent by this end, received, and expected from the decoder
+  b2b_beat_t tx_beats[$];
+  bit tx_window;
+  bit tx_taken;
+  int tx_window_bits;
+  b2b_beat_t rx_beats[$];
+  b2b_beat_t late_pops[$];
+  b2b_beat_t expected[$];
+  int fifo_level;
+  int max_level;
+  longint unsigned drops;
+  longint unsigned beat_errors;
+  longint unsigned beats_compared;
+
+  function new(int chip, int pair);
+    this.chip = chip;
+    this.pair = pair;
+    label = $sformatf("%s pair %0d", chip == 0 ? "master" : "slave", pair);
+  endfunction
+
+  function void global_reset();
+    state = ST_IDLE;
+    pending_state = -1;
+    ffe_on = 0;
+    data_mode = 0;
+    adc_written = 0;
+    adc_started = 0;
+    fifo_value.delete();
+    fifo_echo.delete();
+    fifo_other.delete();
+    d1 = 0;
+    d0 = 0;
+    drained_echo.delete();
+    drained_other.delete();
+    residual_seen = '{0, 0};
+    dec_seen = 0;
+    tx_window = 0;
+    tx_taken = 0;
+    fifo_level = 0;
+    late_pops.delete();
+    mz_b2b_float_reset(chip, pair);
+    z_seen = 0;
+    xf_seen = 0;
+    tx_beat_valid = 0;
+    preload_frame = '1;
+    if (model_pair >= 0) begin
+      mz_model_float_reset(model_pair);
+      mz_model_set_role(model_pair, chip);
+      mz_model_rxd_enable(model_pair, 1);
+    end
+  endfunction
+
+  // One value against the fixed-point model, counted by name
+  function void compare(string what, longint unsigned n, int seen, int expected);
+    if (!compared.exists(what)) begin
+      compared[what]   = 0;
+      mismatched[what] = 0;
+    end
+    compared[what]++;
+    if (seen == expected) return;
+    mismatched[what]++;
+    tb_error($sformatf("%s symbol %0d: %s %0d, the model gives %0d", label, n, what, seen, expected
+             ));
+  endfunction
+
+  // Symbol n + 1 of the model's transmitter, formed at the boundary that
+  // ends frame n with the state of frame n and the beat taken in it
+  function void model_transmit(longint unsigned n);
+    int dac[4];
+    int tx_data;
+    int beat;
+    if (model_pair < 0) return;
+    if (n == 0) begin
+      mz_model_pair_reset(model_pair);
+      mz_model_tx_symbol(model_pair, ST_IDLE, tx_bits, 0, 0, 0, 0, model_x, dac[0], dac[1], dac[2],
+                         dac[3], tx_data);
+      return;
+    end
+    beat = tx_beat_valid ? tx_beat & ((1 << tx_bits) - 1) : 0;
+    mz_model_tx_symbol(model_pair, state, tx_bits, mz_model_rxd_export_status(model_pair) & 1,
+                       int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
+                       tx_data);
+    if (preload_frame == n) mz_model_pre_load(model_pair);
+  endfunction
+
+  // Receive pass and decision of symbol n in the model, against the design
+  function void model_receive(longint unsigned n);
+    int echo[2];
+    int delta[2];
+    int g;
+    int power;
+    int products;
+    int updates;
+    int acc_sat;
+    int coef_sat;
+    int integ;
+    int rx_data;
+    if (model_pair < 0 || n == 0) return;
+
+    compare("x(n)", n, x, model_x);
+    mz_model_rx_symbol(model_pair, state, d1, d0, int'(adc_started), 0, int'(in_guard(n)), 0,
+                       echo[0], echo[1], model_res[0], model_res[1], model_dg[0], model_dg[1],
+                       delta[0], delta[1], g, power, products, updates, acc_sat, coef_sat);
+    mz_model_rxd_symbol(model_pair, int'(ffe_on), 0, 0, rx_bits, model_z, model_y, model_a,
+                        model_e_fixed, model_xf[0], model_xf[1], model_theta, integ, rx_data);
+    if (state == ST_IDLE) return;
+
+    // Accumulate the ERLE of the model's residual_0 on the same sample
+    if (erle_on && adc_started) begin
+      real scale = real'(gain) / 1024.0 / real'(longint'(1) << (B2B_TABLE_SHIFT + B2B_ADC_SHIFT));
+      real echo_part = real'(frame_echo0) * scale;
+      real rest = real'(model_res[0]) - real'(frame_other0) * scale;
+      model_erle_echo += echo_part * echo_part;
+      model_erle_rest += rest * rest;
+    end
+
+    for (int q = 0; q < 2; q++) begin
+      if (!residual_seen[q]) continue;
+      compare($sformatf("residual_%0d", q), n, residual[q], model_res[q]);
+      compare($sformatf("dg_%0d", q), n, residual_dg[q], model_dg[q]);
+    end
+    if (z_seen) compare("z", n, z_value, model_z);
+    if (dec_seen) begin
+      compare("y", n, dec_y, model_y);
+      compare("a", n, dec_a, model_a);
+      compare("e", n, dec_e, model_e_fixed);
+    end
+    if (xf_seen) begin
+      compare("xf_0", n, xf_value[0], model_xf[0]);
+      compare("xf_1", n, xf_value[1], model_xf[1]);
+    end
+  endfunction
+
+  function void report_model();
+    foreach (compared[what]) begin
+      tb_info($sformatf(
+              "%s: %s compared with the fixed-point model in %0d symbols, %0d differ",
+              label,
+              what,
+              compared[what],
+              mismatched[what]
+              ));
+    end
+  endfunction
+
+  function bit training_state(int s);
+    return s == ST_ECHO_TRAIN || s == ST_FAR_TRAIN || s == ST_DUPLEX_TRAIN;
+  endfunction
+
+  function bit receiving(int s);
+    return s >= ST_ECHO_TRAIN && s <= ST_DATA;
+  endfunction
+
+  // Adaptation flags of symbol n, from the receiver and startup specifications
+  function bit in_guard(longint unsigned n);
+    return training_state(state) && n - state_since < longint'(guard);
+  endfunction
+
+  function bit ffe_adapts(longint unsigned n);
+    return ffe_on && state >= ST_FAR_TRAIN && state <= ST_DATA && !in_guard(n);
+  endfunction
+
+  function bit dfe_adapts(longint unsigned n);
+    return (state == ST_FAR_TRAIN || state == ST_DUPLEX_TRAIN) && !in_guard(n) && !data_mode;
+  endfunction
+
+  // Frame boundary: the state of frame n + 1
+  function void boundary(longint unsigned next_frame);
+    model_transmit(next_frame - 1);
+    if (pending_state >= 0 && pending_frame == next_frame) begin
+      state = pending_state;
+      state_since = next_frame;
+      pending_state = -1;
+      tb_info($sformatf("%s: %s from frame %0d", label, b2b_state_name(state), next_frame));
+    end
+    if (state == ST_IDLE || state == ST_SILENCE || state == ST_FAIL) ffe_on = 0;
+    if (state == ST_FAR_TRAIN && next_frame - state_since == longint'(ffe_start)) begin
+      ffe_on = 1;
+      tb_info($sformatf("%s: equalizer starts at frame %0d", label, next_frame));
+    end
+    if (state == ST_DATA && !data_mode) begin
+      data_mode  = 1;
+      data_frame = next_frame;
+      rx_symbols = 0;
+    end else if (state != ST_DATA && data_mode) begin
+      data_mode = 0;
+    end
+    if (!adc_started && adc_written >= 4) adc_started = 1;
+  endfunction
+
+  // Every ADC sample written, with the parts the channel formed it from
+  function void adc_write(int value, longint echo, longint other);
+    adc_written++;
+    fifo_value.push_back(value);
+    fifo_echo.push_back(echo);
+    fifo_other.push_back(other);
+  endfunction
+
+  function void adc_drain(bit newer);
+    int value = 0;
+    longint echo = 0;
+    longint other = 0;
+    if (fifo_echo.size() != 0) begin
+      value = fifo_value.pop_front();
+      echo  = fifo_echo.pop_front();
+      other = fifo_other.pop_front();
+    end
+    if (newer) begin
+      d0 = value;
+      frame_echo0 = echo;
+      frame_other0 = other;
+    end else begin
+      d1 = value;
+    end
+    if (newer) begin
+      drained_echo.push_back(echo);
+      drained_other.push_back(other);
+    end
+  endfunction
+
+  // residual_0 against the echo and the rest of its sample, both in dg units
+  function void residual0(int value);
+    real scale = real'(gain) / 1024.0 / real'(longint'(1) << (B2B_TABLE_SHIFT + B2B_ADC_SHIFT));
+    real echo;
+    real rest;
+    if (drained_echo.size() == 0) return;
+    echo = real'(drained_echo.pop_front()) * scale;
+    rest = real'(value) - real'(drained_other.pop_front()) * scale;
+    if (erle_on) begin
+      erle_echo += echo * echo;
+      erle_rest += rest * rest;
+      erle_samples++;
+    end
+  endfunction
+
+  function void observe(int slot, tx_sym_t sym, rx_residual_t res, tcs_dec_t dec, rx_z_t z,
+                        rx_xf_t xf);
+    if (z.valid === 1'b1) begin
+      z_seen  = 1;
+      z_value = int'(z.z);
+    end
+    if (xf.valid === 1'b1) begin
+      xf_seen = 1;
+      xf_value[0] = int'(xf.xf0);
+      xf_value[1] = int'(xf.xf1);
+    end
+    if (slot == B2B_SYM_SLOT) begin
+      x = int'(sym.x);
+      x_on = sym.on === 1'b1;
+    end
+    if (res.valid === 1'b1) begin
+      residual_seen[res.phase] = 1;
+      residual[res.phase] = int'(res.residual);
+      residual_dg[res.phase] = int'(res.dg);
+      if (res.phase == 1'b0) residual0(int'(res.residual));
+    end
+    if (dec.valid === 1'b1) begin
+      if (dec_seen) extra_dec++;
+      dec_seen = 1;
+      dec_y = int'(dec.y);
+      dec_a = int'(dec.a);
+      dec_e = int'(dec.e);
+    end
+  endfunction
+
+  // Slot 47 of frame n: the float model, the decoder and the measurements
+  function void end_of_frame(longint unsigned n, int phase_word);
+    real e_design;
+    real e_float;
+    real model_y;
+    int  beat;
+    int  beat_bits;
+
+    // Run the fixed-point model, then its float chain on the same samples and
+    // the model transmitter's x(n)
+    model_receive(n);
+    if (model_pair >= 0 && n != 0) begin
+      mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), model_x, int'(x_on),
+                            int'(in_guard(n)), int'(ffe_on), rx_bits, int'(data_mode), model_y,
+                            model_e);
+    end
+    d1 = 0;
+    d0 = 0;
+
+    if (receiving(state) && adc_started) begin
+      if (!residual_seen[0] || !residual_seen[1]) missing_residual++;
+      if (!dec_seen) missing_dec++;
+      mz_b2b_float_symbol(chip, pair, residual[0], residual[1], ref_tap, ref_value, int'(ffe_adapts(
+                          n)), ffe_mu, int'(dfe_adapts(n)), dfe_mu, int'(data_mode), rx_bits);
+      e_design = real'(dec_e) / B2B_SLICER_ONE;
+      e_float  = mz_b2b_float_e(chip, pair);
+      mon_float += (e_float * e_float - mon_float) / real'(1 << mon_shift);
+      if (mse_on) begin
+        mse_design += e_design * e_design;
+        mse_float += e_float * e_float;
+        mse_symbols++;
+      end
+      if (power_on) begin
+        power_sum += (real'(dec_y) / B2B_SLICER_ONE) ** 2;
+        power_symbols++;
+        if (power_symbols % power_window == 0) begin
+          power_windows.push_back(power_sum / power_window);
+          power_sum = 0.0;
+        end
+      end
+    end
+    if (phase_on) phases.push_back(phase_word);
+    if (model_pair >= 0 && state != ST_IDLE && n != 0) begin
+      compare("pll_phase_o", n, phase_word, int'(model_theta >>> 16) & 'hFFFF);
+    end
+
+    // Enter the model's beat of slot 45 ahead of the pops of slots 46 and 47
+    if (model_pair >= 0 && n != 0) begin
+      if (mz_model_rxd_beat(model_pair, beat, beat_bits) != 0) beat_entry('{beat, beat_bits});
+    end
+    foreach (late_pops[i]) beat_out(late_pops[i].data, late_pops[i].bits);
+    late_pops.delete();
+    if (data_mode) rx_symbols++;
+
+    residual_seen = '{0, 0};
+    dec_seen = 0;
+    z_seen = 0;
+    xf_seen = 0;
+  endfunction
+
+  // A decoded beat that enters the receive FIFO, or is dropped when it is full
+  function void beat_entry(b2b_beat_t beat);
+    if (fifo_level >= B2B_RX_FIFO_DEPTH) begin
+      drops++;
+    end else begin
+      expected.push_back(beat);
+      fifo_level++;
+      if (fifo_level > max_level) max_level = fifo_level;
+    end
+  endfunction
+
+  function void beat_out(int data, int bits);
+    b2b_beat_t beat = '{data, bits};
+    rx_beats.push_back(beat);
+    fifo_level--;
+    if (model_pair < 0) return;
+    beats_compared++;
+    if (expected.size() == 0) begin
+      beat_errors++;
+      tb_error($sformatf("%s: receive beat 0x%02h (%0d bits) with none expected", label, data, bits
+               ));
+      return;
+    end
+    if (expected[0].data != data || expected[0].bits != bits) begin
+      beat_errors++;
+      tb_error($sformatf(
+               "%s: receive beat %0d is 0x%02h with %0d bits, the decoder gives 0x%02h with %0d",
+               label,
+               rx_beats.size() - 1,
+               data,
+               bits,
+               expected[0].data,
+               expected[0].bits
+               ));
+    end
+    void'(expected.pop_front());
+  endfunction
+
+  function void start_mse();
+    mse_on = 1;
+    mse_design = 0.0;
+    mse_float = 0.0;
+    mse_symbols = 0;
+  endfunction
+
+  function void start_erle();
+    erle_on = 1;
+    erle_echo = 0.0;
+    erle_rest = 0.0;
+    model_erle_echo = 0.0;
+    model_erle_rest = 0.0;
+    erle_samples = 0;
+  endfunction
+
+  function real erle_db();
+    if (erle_samples == 0 || erle_rest <= 0.0) return -999.0;
+    return b2b_db(erle_echo / erle_rest);
+  endfunction
+
+  function real model_erle_db();
+    if (model_erle_rest <= 0.0) return -999.0;
+    return b2b_db(model_erle_echo / model_erle_rest);
+  endfunction
+
+  function real mse_design_db();
+    if (mse_symbols == 0) return 999.0;
+    return b2b_db(mse_design / mse_symbols);
+  endfunction
+
+  function real mse_float_db();
+    if (mse_symbols == 0) return 999.0;
+    return b2b_db(mse_float / mse_symbols);
+  endfunction
+endclass

@@ -61,6 +61,10 @@ What is built and tested:
 - Trellis decoder (branch metrics, modular path metrics, 48-symbol
   traceback, descrambler), tested on its own and not yet part of the top
   level.
+- Back-to-back testbench: two chips through the test loops' echo, channel
+  and NEXT responses with the sampling phase applied, checked against the
+  fixed-point and floating-point models. Its tests wait for the receive
+  units and are listed as known failures.
 
 The equalizer, timing loop, decision unit, sequencer, snapshots and monitors
 are specified but not built, so pair states are set through `MODE.MANUAL`.
@@ -93,7 +97,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| ERLE after 30,000 training symbols, short, medium and long loop, lowest pair | 56.70, 57.04, 57.51 dB | at least 55 dB | `make test` (`ec_erle_short`, `ec_erle_medium`, `ec_erle_long`) |
+| ERLE after 30,000 training symbols, short, medium and long loop, lowest pair | 57.34, 56.71, 57.85 dB | at least 55 dB | `make test` (`ec_erle_short`, `ec_erle_medium`, `ec_erle_long`) |
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, residual, echo estimate, delta and pass count compared | exact | `make test` |
 | Tests (33 top-level and 23 unit test lines, each run twice) | 112 passed, 0 failed | all pass | `make test` |
