@@ -29,6 +29,20 @@ localparam int B2B_TRACEBACK = 48;
 localparam int B2B_BEAT_ENTRY_SLOT = 45;
 localparam int B2B_MODEL_PAIRS = 4;
 localparam int B2B_SYM_SLOT = 40;
+localparam int B2B_STATE_SLOT = 24;
+localparam int B2B_REPORT_LIMIT = 5;
+localparam int B2B_EXPORT_LAST = 1079;
+localparam int B2B_HEADER_ACK = 'h10;
+
+// Drops: a burst inside the coefficient field of one export frame, or
+// single symbols of the marker, up to the 16 errors that it tolerates
+localparam int B2B_DROP_DELAY = 4;
+localparam int B2B_DROP_KEEP = 64;
+localparam int B2B_DROP_FIRST = 500;
+localparam int B2B_DROP_SYMBOLS = 24;
+localparam int B2B_MARKER_FIRST = 20;
+localparam int B2B_MARKER_STRIDE = 8;
+localparam int B2B_MARKER_ERRORS = 12;
 
 // Registers of the receive units
 localparam int unsigned REG_RX_FFE_CTRL = 'h148;
@@ -38,6 +52,8 @@ localparam int unsigned REG_MON_PWR_E = 'h18C;
 localparam int unsigned REG_SEQ_GUARD = 'h1D4;
 localparam int unsigned B2B_SHP_BANK0 = 'h0A00;
 localparam int unsigned B2B_SHP_BANK1 = 'h0C00;
+
+import "DPI-C" function int mz_model_export_header(input int pair);
 
 // Channel
 import "DPI-C" function int mz_b2b_table_load(

@@ -74,6 +74,34 @@ class mz_b2b_end;
   longint drained_echo[$];
   longint drained_other[$];
 
+  // Sequencer run: the model's sequencer sets the state, the design's is
+  // compared with it at every boundary
+  bit auto_seq;
+  bit seq_enable_pending;
+  longint unsigned seq_enable_frame;
+  int design_state = ST_IDLE;
+  int design_seen = -1;
+  int model_tx_data;
+  bit ack_sent;
+  int transitions[$];
+  longint unsigned transition_frames[$];
+  longint unsigned state_errors;
+  longint unsigned fails;
+  longint unsigned signal_losts;
+  longint unsigned exports_good;
+  longint unsigned exports_bad;
+  bit reset_pending;
+  longint unsigned reset_frame;
+  bit in_pair_reset;
+  bit drop_on;
+  int drop_frame = -1;
+  bit drop_marker;
+  int sent_kind[longint unsigned];
+  int sent_pos[longint unsigned];
+  int sent_frame[longint unsigned];
+  int export_frames_sent;
+  longint unsigned drops_made;
+
   // Observations of the frame in progress
   bit residual_seen[2];
   int residual[2];
@@ -168,6 +196,7 @@ class mz_b2b_end;
     compared[what]++;
     if (seen == expected) return;
     mismatched[what]++;
+    if (mismatched[what] > B2B_REPORT_LIMIT) return;
     tb_error($sformatf("%s symbol %0d: %s %0d, the model gives %0d", label, n, what, seen, expected
              ));
   endfunction
@@ -179,17 +208,32 @@ class mz_b2b_end;
     int tx_data;
     int beat;
     if (model_pair < 0) return;
-    if (n == 0) begin
+    if (n == 0 || (reset_pending && n == reset_frame + 1)) begin
       mz_model_pair_reset(model_pair);
       mz_model_tx_symbol(model_pair, ST_IDLE, tx_bits, 0, 0, 0, 0, model_x, dac[0], dac[1], dac[2],
                          dac[3], tx_data);
+      model_tx_data = 0;
       return;
     end
+    if (in_pair_reset) return;
     beat = tx_beat_valid ? tx_beat & ((1 << tx_bits) - 1) : 0;
     mz_model_tx_symbol(model_pair, state, tx_bits, mz_model_rxd_export_status(model_pair) & 1,
                        int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
                        tx_data);
+    model_tx_data = tx_data;
     if (preload_frame == n) mz_model_pre_load(model_pair);
+
+    // Keep what frame n + 1 sends, for a drop at the far end
+    sent_kind[n+1] = mz_model_tx_kind(model_pair);
+    sent_pos[n+1] = sent_kind[n+1] == KIND_EXPORT ? mz_model_export_pos(model_pair) :
+        mz_model_marker_pos(model_pair);
+    if (sent_kind[n+1] == KIND_EXPORT && sent_pos[n+1] == 0) export_frames_sent++;
+    sent_frame[n+1] = export_frames_sent - 1;
+    if (sent_kind.exists(n - B2B_DROP_KEEP)) begin
+      sent_kind.delete(n - B2B_DROP_KEEP);
+      sent_pos.delete(n - B2B_DROP_KEEP);
+      sent_frame.delete(n - B2B_DROP_KEEP);
+    end
   endfunction
 
   // Receive pass and decision of symbol n in the model, against the design
@@ -204,7 +248,7 @@ class mz_b2b_end;
     int coef_sat;
     int integ;
     int rx_data;
-    if (model_pair < 0 || n == 0) return;
+    if (model_pair < 0 || n == 0 || in_pair_reset) return;
 
     compare("x(n)", n, x, model_x);
     mz_model_rx_symbol(model_pair, state, d1, d0, int'(adc_started), 0, int'(in_guard(n)), 0,
@@ -249,6 +293,15 @@ class mz_b2b_end;
               compared[what],
               mismatched[what]
               ));
+      if (mismatched[what] > B2B_REPORT_LIMIT) begin
+        tb_error($sformatf(
+                 "%s: %0d differences in %s beyond the first %0d shown",
+                 label,
+                 mismatched[what] - B2B_REPORT_LIMIT,
+                 what,
+                 B2B_REPORT_LIMIT
+                 ));
+      end
     end
   endfunction
 
@@ -275,7 +328,21 @@ class mz_b2b_end;
 
   // Frame boundary: the state of frame n + 1
   function void boundary(longint unsigned next_frame);
+    int next_state = -1;
+    int events = 0;
+    if (auto_seq) begin
+      track_ack();
+      decide(next_frame - 1, next_state, events);
+    end
     model_transmit(next_frame - 1);
+    if (auto_seq) enter(next_frame, next_state, events);
+    if (reset_pending && next_frame == reset_frame + 2) begin
+      reset_pending = 0;
+      in_pair_reset = 0;
+      state = ST_IDLE;
+      state_since = next_frame;
+      design_state = ST_IDLE;
+    end
     if (pending_state >= 0 && pending_frame == next_frame) begin
       state = pending_state;
       state_since = next_frame;
@@ -287,7 +354,14 @@ class mz_b2b_end;
       ffe_on = 1;
       tb_info($sformatf("%s: equalizer starts at frame %0d", label, next_frame));
     end
-    if (state == ST_DATA && !data_mode) begin
+    if (auto_seq && model_pair >= 0) begin
+      bit model_data = mz_model_rxd_data_index(model_pair) >= 0;
+      if (model_data && !data_mode) begin
+        data_frame = next_frame;
+        rx_symbols = 0;
+      end
+      data_mode = model_data;
+    end else if (state == ST_DATA && !data_mode) begin
       data_mode  = 1;
       data_frame = next_frame;
       rx_symbols = 0;
@@ -297,8 +371,222 @@ class mz_b2b_end;
     if (!adc_started && adc_written >= 4) adc_started = 1;
   endfunction
 
+  // Sequencer of a model pair at the boundary that ends frame n, fed with the
+  // model receiver's results of symbol n
+  function void decide(longint unsigned n, output int next_state, output int events);
+    int exp;
+    int growth;
+    int growth_valid;
+    int index;
+    next_state = -1;
+    events = 0;
+    if (model_pair < 0 || in_pair_reset || n == 0) return;
+    if (seq_enable_pending && seq_enable_frame + 1 == n) begin
+      mz_model_seq_set(model_pair, int'(REG_SEQ_CTRL), 1);
+      seq_enable_pending = 0;
+    end
+    exp = mz_model_rxd_export_status(model_pair);
+    growth_valid = mz_model_rxd_growth(model_pair, growth);
+    index = mz_model_rxd_data_index(model_pair);
+    mz_model_seq_symbol(model_pair, chip, 0, 0, -1, model_dg[0], model_res[0], model_e_fixed,
+                        growth_valid, growth, int'(index == 0), int'(index >= 0), exp & 1,
+                        (exp >> 1) & 1, (exp >> 2) & 1, int'(ack_sent), model_tx_data, next_state,
+                        events);
+  endfunction
+
+  // Entry loads and the state of frame n + 1 from the model's sequencer
+  function void enter(longint unsigned next_frame, int next_state, int events);
+    if (model_pair < 0 || next_state < 0) return;
+    if (events & SEQ_EVENT_FAIL) begin
+      fails++;
+      tb_error($sformatf(
+               "%s: the sequencer model fails at frame %0d with SEQ_STATUS 0x%03h, MON_PWR_D 0x%08h, MON_PWR_R 0x%08h, MON_PWR_E 0x%08h",
+               label,
+               next_frame,
+               mz_model_seq_status(
+                   model_pair
+               ),
+               mz_model_seq_monitor(
+                   model_pair, 0
+               ),
+               mz_model_seq_monitor(
+                   model_pair, 1
+               ),
+               mz_model_seq_monitor(
+                   model_pair, 2
+               )
+               ));
+    end
+    if (events & SEQ_EVENT_SIGNAL_LOST) signal_losts++;
+    if (events & SEQ_EVENT_EXPORT_ENTRY) begin
+      for (int k = 1; k <= B2B_DFE_TAPS; k++) begin
+        mz_model_write_export(model_pair, k, mz_model_rxd_export_tap(model_pair, k));
+      end
+    end
+    if (next_state == ST_DFE_EXPORT && state != ST_DFE_EXPORT) ack_sent = 0;
+    if (events & SEQ_EVENT_SWITCH_ENTRY) mz_model_pre_load(model_pair);
+    if (next_state != state) begin
+      real d = real'(longint'(unsigned'(mz_model_seq_monitor(model_pair, 0))));
+      real r = real'(longint'(unsigned'(mz_model_seq_monitor(model_pair, 1))));
+      real e = real'(longint'(unsigned'(mz_model_seq_monitor(model_pair, 2))));
+      tb_info($sformatf(
+              "%s: leaving %s, monitor ERLE %.2f dB, slicer MSE %.2f dB",
+              label,
+              b2b_state_name(
+                  state
+              ),
+              r > 0.0 ? b2b_db(
+                  d / r
+              ) : 999.0,
+              b2b_db(
+                  e / B2B_MON_ONE
+              )
+              ));
+      pending_state = next_state;
+      pending_frame = next_frame;
+    end
+  endfunction
+
+  // ACK_SENT from the last symbol of an acknowledged export frame sent in
+  // the frame that ends
+  function void track_ack();
+    if (model_pair < 0) return;
+    if (mz_model_tx_kind(
+            model_pair
+        ) == KIND_EXPORT && mz_model_export_pos(
+            model_pair
+        ) == B2B_EXPORT_LAST && (mz_model_export_header(
+            model_pair
+        ) & B2B_HEADER_ACK) != 0) begin
+      ack_sent = 1;
+    end
+  endfunction
+
+  // The design's state of frame n against the model's, and its transitions
+  function void check_state(longint unsigned n);
+    if (!auto_seq || in_pair_reset || design_seen < 0) return;
+    if (design_seen != design_state) begin
+      tb_info($sformatf(
+              "%s: the design enters %s in frame %0d", label, b2b_state_name(design_seen), n));
+      if (!legal_move(design_state, design_seen)) begin
+        tb_error($sformatf(
+                 "%s: the design moves from %s to %s in frame %0d, which the startup order never does",
+                 label,
+                 b2b_state_name(
+                     design_state
+                 ),
+                 b2b_state_name(
+                     design_seen
+                 ),
+                 n
+                 ));
+      end
+      transitions.push_back(design_seen);
+      transition_frames.push_back(n);
+      if (design_seen == ST_FAIL) fails++;
+      design_state = design_seen;
+    end
+    if (model_pair < 0) begin
+      if (state != design_seen) begin
+        state = design_seen;
+        state_since = n;
+      end
+    end else if (design_seen != state) begin
+      state_errors++;
+      if (state_errors <= 4) begin
+        tb_error($sformatf(
+                 "%s: state %s in frame %0d, the sequencer model gives %s",
+                 label,
+                 b2b_state_name(
+                     design_seen
+                 ),
+                 n,
+                 b2b_state_name(
+                     state
+                 )
+                 ));
+      end
+    end
+    design_seen = -1;
+  endfunction
+
+  // Moves of the startup order, for pairs that the model does not follow
+  function bit legal_move(int from, int to);
+    case (from)
+      ST_IDLE: return to == ST_SILENCE;
+      ST_SILENCE: return to == ST_ECHO_TRAIN || to == ST_FAR_TRAIN || to == ST_FAIL;
+      ST_ECHO_TRAIN: return to == ST_FAR_TRAIN || to == ST_DUPLEX_TRAIN || to == ST_FAIL;
+      ST_FAR_TRAIN: return to == ST_ECHO_TRAIN || to == ST_DUPLEX_TRAIN;
+      ST_DUPLEX_TRAIN: return to == ST_DFE_EXPORT || to == ST_FAIL;
+      ST_DFE_EXPORT: return to == ST_SWITCHOVER || to == ST_FAIL;
+      ST_SWITCHOVER: return to == ST_DATA || to == ST_FAIL;
+      ST_DATA: return to == ST_SILENCE;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Deframer writes of the precoder staging bank, and the rate load
+  function void follow_deframer(longint unsigned n);
+    int tap;
+    int value;
+    int events;
+    if (model_pair < 0 || n == 0 || in_pair_reset) return;
+    if (mz_model_rxd_pre_wr(model_pair, tap, value) != 0) begin
+      mz_model_write_pre_stage(model_pair, tap, value);
+    end
+    events = mz_model_rxd_events(model_pair);
+    if (events & 1) exports_good++;
+    if (events & 2) exports_bad++;
+    if (events & 4) rx_bits = (mz_model_rxd_export_status(model_pair) >> 8) & 7;
+  endfunction
+
+  // Corrupt frame m at this end when the far end sent a chosen symbol about
+  // one loop delay before
+  function void plan_drop(mz_b2b_end far, longint unsigned m);
+    longint unsigned f = m - B2B_DROP_DELAY;
+    int kind;
+    int pos;
+    drop_on = 0;
+    if (m < B2B_DROP_DELAY || !far.sent_kind.exists(f)) return;
+    kind = far.sent_kind[f];
+    pos  = far.sent_pos[f];
+    if (drop_frame >= 0 && kind == KIND_EXPORT && far.sent_frame[f] == drop_frame) begin
+      drop_on = pos >= B2B_DROP_FIRST && pos < B2B_DROP_FIRST + B2B_DROP_SYMBOLS;
+    end
+    if (drop_marker && kind == KIND_MARKER) begin
+      drop_on = pos >= B2B_MARKER_FIRST && (pos - B2B_MARKER_FIRST) % B2B_MARKER_STRIDE == 0 &&
+          (pos - B2B_MARKER_FIRST) / B2B_MARKER_STRIDE < B2B_MARKER_ERRORS;
+    end
+    if (drop_on) drops_made++;
+  endfunction
+
+  // Pair reset written in frame n: in reset through frame n + 1
+  function void pair_reset(longint unsigned n);
+    reset_pending = 1;
+    reset_frame   = n;
+    in_pair_reset = 1;
+    adc_written   = 0;
+    adc_started   = 0;
+    fifo_value.delete();
+    fifo_echo.delete();
+    fifo_other.delete();
+    drained_echo.delete();
+    drained_other.delete();
+    ack_sent = 0;
+    ffe_on = 0;
+    data_mode = 0;
+    fifo_level = 0;
+    expected.delete();
+    late_pops.delete();
+    z_seen = 0;
+    xf_seen = 0;
+    dec_seen = 0;
+    residual_seen = '{0, 0};
+  endfunction
+
   // Every ADC sample written, with the parts the channel formed it from
   function void adc_write(int value, longint echo, longint other);
+    if (in_pair_reset) return;
     adc_written++;
     fifo_value.push_back(value);
     fifo_echo.push_back(echo);
@@ -343,7 +631,8 @@ class mz_b2b_end;
   endfunction
 
   function void observe(int slot, tx_sym_t sym, rx_residual_t res, tcs_dec_t dec, rx_z_t z,
-                        rx_xf_t xf);
+                        rx_xf_t xf, pair_state_e pair_state);
+    if (slot == B2B_STATE_SLOT) design_seen = int'(pair_state);
     if (z.valid === 1'b1) begin
       z_seen  = 1;
       z_value = int'(z.z);
@@ -383,7 +672,9 @@ class mz_b2b_end;
     // Run the fixed-point model, then its float chain on the same samples and
     // the model transmitter's x(n)
     model_receive(n);
-    if (model_pair >= 0 && n != 0) begin
+    follow_deframer(n);
+    check_state(n);
+    if (model_pair >= 0 && n != 0 && !in_pair_reset) begin
       mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), model_x, int'(x_on),
                             int'(in_guard(n)), int'(ffe_on), rx_bits, int'(data_mode), model_y,
                             model_e);
@@ -414,12 +705,12 @@ class mz_b2b_end;
       end
     end
     if (phase_on) phases.push_back(phase_word);
-    if (model_pair >= 0 && state != ST_IDLE && n != 0) begin
+    if (model_pair >= 0 && state != ST_IDLE && n != 0 && !in_pair_reset) begin
       compare("pll_phase_o", n, phase_word, int'(model_theta >>> 16) & 'hFFFF);
     end
 
     // Enter the model's beat of slot 45 ahead of the pops of slots 46 and 47
-    if (model_pair >= 0 && n != 0) begin
+    if (model_pair >= 0 && n != 0 && !in_pair_reset) begin
       if (mz_model_rxd_beat(model_pair, beat, beat_bits) != 0) beat_entry('{beat, beat_bits});
     end
     foreach (late_pops[i]) beat_out(late_pops[i].data, late_pops[i].bits);

@@ -93,6 +93,7 @@ class mz_b2b_env;
           far  = 0;
           next = 0;
           if (channel_on) mz_b2b_adc(c, p, nominal, offset, int'(e.with_next), echo, far, next);
+          if (e.drop_on) far = -far;
 
           // Add noise at the ADC input, then round and saturate
           noise = $dist_normal(e.noise_seed, 0, B2B_NOISE_SD);
@@ -139,6 +140,9 @@ class mz_b2b_env;
           ends[c][p].boundary(frame + 1);
         end
       end
+      for (int c = 0; c < B2B_CHIPS; c++) begin
+        for (int p = 0; p < TB_PAIRS; p++) ends[c][p].plan_drop(ends[1-c][p], frame + 1);
+      end
     end
 
     cycle++;
@@ -173,7 +177,8 @@ class mz_b2b_env;
       end
     end
 
-    e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p], obs.z[c][p], obs.xf[c][p]);
+    e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p], obs.z[c][p], obs.xf[c][p],
+              obs.state[c][p]);
 
     // Record the transmit beats in DATA symbol order, zero for an underrun
     if (slot == 0) begin
@@ -233,6 +238,9 @@ class mz_b2b_env;
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = ends[c][p];
         line = {line, $sformatf(" %0d%0d %s", c, p, b2b_state_name(e.state))};
+        if (e.model_pair >= 0 && e.state >= ST_DFE_EXPORT && e.state <= ST_DATA) begin
+          line = {line, $sformatf(" (export 0x%03h)", mz_model_rxd_export_status(e.model_pair))};
+        end
       end
     end
     tb_info(line);

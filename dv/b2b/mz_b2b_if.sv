@@ -13,4 +13,5 @@ interface mz_b2b_if
   wire tcs_dec_t     dec     [CHIPS][NUM_PAIRS];
   wire tcs_err_t     err     [CHIPS][NUM_PAIRS];
   wire rx_xf_t       xf      [CHIPS][NUM_PAIRS];
+  wire pair_state_e  state   [CHIPS][NUM_PAIRS];
 endinterface

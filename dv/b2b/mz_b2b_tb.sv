@@ -102,12 +102,14 @@ module mz_b2b_tb;
     assign obs_if.dec[0][p] = master.gen_pair[p].u_pair.tcs_rx_dec;
     assign obs_if.err[0][p] = master.gen_pair[p].u_pair.tcs_nlms_err;
     assign obs_if.xf[0][p] = master.gen_pair[p].u_pair.rx_ec_xf;
+    assign obs_if.state[0][p] = master.gen_pair[p].u_pair.ctl_cfg_i.state;
     assign obs_if.sym[1][p] = slave.gen_pair[p].u_pair.tx_shp_sym;
     assign obs_if.residual[1][p] = slave.gen_pair[p].u_pair.rx_nlms_residual;
     assign obs_if.z[1][p] = slave.gen_pair[p].u_pair.rx_tcs_z;
     assign obs_if.dec[1][p] = slave.gen_pair[p].u_pair.tcs_rx_dec;
     assign obs_if.err[1][p] = slave.gen_pair[p].u_pair.tcs_nlms_err;
     assign obs_if.xf[1][p] = slave.gen_pair[p].u_pair.rx_ec_xf;
+    assign obs_if.state[1][p] = slave.gen_pair[p].u_pair.ctl_cfg_i.state;
   end
 
   // Checks at the rising edge, stimulus at the falling edge, each process

@@ -391,6 +391,16 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_postcursor postcursor;
   mz_b2b_duplex duplex;
   mz_b2b_backpressure backpressure;
+  mz_b2b_startup startup;
+  mz_b2b_loss loss;
+  if (name == "b2b_startup" || name.substr(0, 6) == "b2b_l1_") begin
+    startup = new(name, env);
+    return startup;
+  end
+  if (name == "b2b_los_master" || name == "b2b_los_slave") begin
+    loss = new(name, env, name == "b2b_los_slave");
+    return loss;
+  end
   case (name)
     "b2b_data_short": begin
       data = new(name, env, "short", 3);

@@ -1,0 +1,431 @@
+// Sequencer startup tests
+
+// Shortened startup. Each segment stays inside the range of its register,
+// and the checks are relaxed to what the shortened echo training reaches.
+localparam int B2B_SEQ_QUIET = 64;
+localparam int B2B_SEQ_SEG2 = 300;
+localparam int B2B_SEQ_SEG3 = 3000;
+localparam int B2B_SEQ_SEG4 = 3000;
+localparam int B2B_SEQ_SEG5 = 2000;
+localparam int B2B_SEQ_EXPORT_TIMEOUT = 12000;
+localparam int B2B_SEQ_SILENCE_TIMEOUT = 4096;
+localparam int B2B_SEQ_ERLE_MIN = 1;
+localparam int B2B_SEQ_MSE_MAX = 'h0400_0000;
+localparam int B2B_SEQ_LOS_COUNT = 64;
+localparam int B2B_SEQ_DATA_SYMBOLS = 600;
+localparam int B2B_SEQ_SETTLE = 4000;
+
+class mz_b2b_startup extends mz_b2b_test;
+  int seg5[B2B_CHIPS];
+  int data_symbols = B2B_SEQ_DATA_SYMBOLS;
+  int drop_to = -1;
+  int drop_frame = -1;
+  bit drop_marker;
+  longint unsigned data_frame;
+  int erle_min = B2B_SEQ_ERLE_MIN;
+  int mse_max = B2B_SEQ_MSE_MAX;
+
+  function new(string name, mz_b2b_env env);
+    int late_chip = -1;
+    int late_by = 0;
+    super.new(name, env);
+    plan = b2b_default_plan("short", $test$plusargs("NEXT"), 3);
+    plan.quiet = B2B_SEQ_QUIET;
+    plan.seg2 = B2B_SEQ_SEG2;
+    plan.seg3 = B2B_SEQ_SEG3;
+    plan.seg4 = B2B_SEQ_SEG4;
+    plan.seg5 = B2B_SEQ_SEG5;
+    void'($value$plusargs("SEG2=%d", plan.seg2));
+    void'($value$plusargs("SEG3=%d", plan.seg3));
+    void'($value$plusargs("SEG4=%d", plan.seg4));
+    void'($value$plusargs("SEG5=%d", plan.seg5));
+    void'($value$plusargs("FFE_MU=%d", plan.ffe_mu));
+    void'($value$plusargs("DFE_MU=%d", plan.dfe_mu));
+    void'($value$plusargs("DATA_SYMBOLS=%d", data_symbols));
+    void'($value$plusargs("ERLE_MIN=%d", erle_min));
+    void'($value$plusargs("MSE_MAX=%h", mse_max));
+    void'($value$plusargs("DROP_TO=%d", drop_to));
+    void'($value$plusargs("DROP_FRAME=%d", drop_frame));
+    drop_marker = $test$plusargs("DROP_MARKER");
+    void'($value$plusargs("LATE=%d", late_chip));
+    void'($value$plusargs("LATE_BY=%d", late_by));
+    for (int c = 0; c < B2B_CHIPS; c++) seg5[c] = plan.seg5 + (c == late_chip ? late_by : 0);
+    budget = longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + late_by + plan.seg5 +
+                      B2B_SEQ_SETTLE + data_symbols + 400) * TB_SLOTS;
+  endfunction
+
+  // Sequencer registers of one pair, in the design and in the model
+  task set_sequencer(int c, int p);
+    int mp = env.ends[c][p].model_pair;
+    int unsigned values[int unsigned];
+    values[REG_SEQ_QUIET] = plan.quiet;
+    values[REG_SEQ_SEG2] = plan.seg2;
+    values[REG_SEQ_SEG3] = plan.seg3;
+    values[REG_SEQ_SEG4] = plan.seg4;
+    values[REG_SEQ_SEG5] = seg5[c];
+    values[REG_SEQ_GUARD] = plan.guard;
+    values[REG_SEQ_EXPORT_TIMEOUT] = B2B_SEQ_EXPORT_TIMEOUT;
+    values[REG_SEQ_SILENCE_TIMEOUT] = B2B_SEQ_SILENCE_TIMEOUT;
+    values[REG_SEQ_ERLE_MIN] = erle_min;
+    values[REG_SEQ_MSE_MAX] = mse_max;
+    values[REG_SEQ_LOS_COUNT] = B2B_SEQ_LOS_COUNT;
+    foreach (values[offset]) begin
+      write_ok(c, pair_addr(p, offset), 32'(values[offset]));
+      if (mp >= 0) mz_model_seq_set(mp, int'(offset), values[offset]);
+    end
+    if (mp >= 0) begin
+      mz_model_seq_set(mp, int'(REG_RX_FFE_CTRL), {
+                       16'(plan.ffe_start), 3'b0, 5'(plan.ffe_mu), 3'b0, 5'(env.ends[c][p].ref_tap)
+                       });
+    end
+
+    // Commit with MODE.MANUAL clear, which also brings in the receive settings
+    write_ok(c, pair_addr(p, REG_MODE), 32'h0);
+    write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT);
+  endtask
+
+  // SEQ_CTRL.ENABLE on every pair of one chip
+  task enable_chip(int c);
+    longint unsigned done_cycle;
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      write_at(c, pair_addr(p, REG_SEQ_CTRL), 32'h1, done_cycle);
+      env.ends[c][p].seq_enable_pending = 1;
+      env.ends[c][p].seq_enable_frame   = frame_of(done_cycle);
+    end
+  endtask
+
+  // Global reset, channel, settings, and the sequencers started together
+  task start_sequencers();
+    int ref_value;
+    env.progress_frames = 500;
+    map_model_pairs();
+    start();
+    load_channel();
+    ref_value = reference_value();
+    fork
+      configure_chip(0, ref_value);
+      configure_chip(1, ref_value);
+    join
+    configure_model();
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) set_sequencer(c, p);
+    end
+    frames(2);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) env.ends[c][p].auto_seq = 1;
+    end
+    if (drop_to >= 0) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        env.ends[drop_to][p].drop_frame  = drop_frame;
+        env.ends[drop_to][p].drop_marker = drop_marker;
+      end
+      tb_info($sformatf(
+              "dropping %s on the way to the %s",
+              drop_marker ? "the marker" : $sformatf(
+                  "export frame %0d", drop_frame
+              ),
+              drop_to == 0 ? "master" : "slave"
+              ));
+    end
+    tb_info($sformatf(
+            "sequencer segments %0d, %0d, %0d and %0d/%0d symbols, quiet %0d, guard %0d, ERLE_MIN %0d, MSE_MAX 0x%08h, LOS_COUNT %0d",
+            plan.seg2,
+            plan.seg3,
+            plan.seg4,
+            seg5[0],
+            seg5[1],
+            plan.quiet,
+            plan.guard,
+            erle_min,
+            mse_max,
+            B2B_SEQ_LOS_COUNT
+            ));
+    to_slot(1);
+    fork
+      enable_chip(0);
+      enable_chip(1);
+    join
+  endtask
+
+  function bit all_in(int state);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        if (env.ends[c][p].design_state != state) return 0;
+        if (env.ends[c][p].model_pair >= 0 && env.ends[c][p].state != state) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Frames until every pair of both chips is in DATA, or the limit
+  task wait_data(longint unsigned limit);
+    longint unsigned last = env.frame + limit;
+    while (!all_in(ST_DATA) && env.frame < last) frames(1);
+    data_frame = env.frame;
+    if (all_in(ST_DATA)) tb_info($sformatf("every pair in DATA at frame %0d", data_frame));
+    else tb_error($sformatf("not every pair is in DATA after %0d frames", limit));
+  endtask
+
+  // Transitions of every pair, failures and the model's verdict
+  function void report_startup();
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        string line = "";
+        foreach (e.transitions[i]) begin
+          line = {
+            line, $sformatf(" %s@%0d", b2b_state_name(e.transitions[i]), e.transition_frames[i])
+          };
+        end
+        tb_info($sformatf("%s: states%s", e.label, line));
+        if (e.model_pair >= 0) begin
+          tb_info($sformatf(
+                  "%s: %0d state differences from the sequencer model, %0d good and %0d bad export frames received, %0d frames corrupted",
+                  e.label,
+                  e.state_errors,
+                  e.exports_good,
+                  e.exports_bad,
+                  e.drops_made
+                  ));
+        end
+        check(e.fails == 0, $sformatf("%s: FAIL entered", e.label));
+        check(
+            e.state_errors == 0, $sformatf(
+            "%s: %0d frames with a state other than the sequencer model's", e.label, e.state_errors
+            ));
+      end
+    end
+  endfunction
+
+  // Counters of the receive side against the model's counts
+  task check_export_counts();
+    logic [31:0] data;
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        read_ok(c, pair_addr(p, REG_SEQ_STATUS), data);
+        check(data[10:8] == 0, $sformatf("%s: SEQ_STATUS.FAIL_CAUSE %0d", e.label, data[10:8]));
+        if (e.model_pair < 0) continue;
+        read_ok(c, pair_addr(p, REG_CNT_EXPORT_GOOD), data);
+        check(data == e.exports_good, $sformatf(
+              "%s: CNT_EXPORT_GOOD %0d, the model received %0d", e.label, data, e.exports_good));
+        read_ok(c, pair_addr(p, REG_CNT_EXPORT_BAD), data);
+        check(data == e.exports_bad, $sformatf(
+              "%s: CNT_EXPORT_BAD %0d, the model received %0d", e.label, data, e.exports_bad));
+      end
+    end
+  endtask
+
+  task check_drop();
+    longint unsigned made = 0;
+    if (drop_to < 0) return;
+    for (int p = 0; p < TB_PAIRS; p++) made += env.ends[drop_to][p].drops_made;
+    check(made > 0, "the planned drop never took place, so the test shows nothing");
+    if (!drop_marker) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[drop_to][p];
+        if (e.model_pair >= 0) begin
+          check(e.exports_bad > 0, $sformatf(
+                "%s: the dropped export frame was not received as bad", e.label));
+        end
+      end
+    end
+  endtask
+
+  task body();
+    start_sequencers();
+    wait_data(
+        longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + seg5[0] + seg5[1] -
+                       plan.seg5 + B2B_SEQ_SETTLE));
+    frames(data_symbols);
+    frames(B2B_TRACEBACK + 4);
+    report_startup();
+    check_export_counts();
+    check_drop();
+    check_decoder(data_symbols / 2);
+  endtask
+endclass
+
+// Pair reset of one end in DATA: both ends lose the link, return to SILENCE
+// and train again, while the other pairs keep their traffic
+class mz_b2b_loss extends mz_b2b_startup;
+  int reset_chip;
+  int reset_pair = 0;
+  longint unsigned reset_write_frame;
+  longint unsigned hold_frame;
+  longint unsigned back_frame;
+  longint unsigned beats_before[B2B_CHIPS][TB_PAIRS];
+  bit ref_ok = 1;
+  int ref_seen[$];
+  int hold_seen[$];
+
+  function new(string name, mz_b2b_env env, int reset_chip);
+    super.new(name, env);
+    this.reset_chip = reset_chip;
+    budget += longint'(2 * B2B_SEQ_QUIET + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 +
+                       B2B_SEQ_SETTLE + 2 * B2B_SEQ_LOS_COUNT + 600) * TB_SLOTS;
+  endfunction
+
+  // Both shaper banks of one pair again, in the design and the model, after
+  // the pair reset has cleared them
+  task reload_shaper(int c, int p);
+    int shaper[$];
+    read_case(B2B_SHAPER, shaper);
+    foreach (shaper[j]) begin
+      write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
+      write_ok(c, pair_addr(p, B2B_SHP_BANK1 + 4 * j), 32'(shaper[j]));
+      if (env.ends[c][p].model_pair >= 0) begin
+        mz_model_write_shp(env.ends[c][p].model_pair, 0, j, shaper[j]);
+        mz_model_write_shp(env.ends[c][p].model_pair, 1, j, shaper[j]);
+      end
+    end
+  endtask
+
+  // Slave chip reference and hold in slot 40 of every frame
+  task watch_reference();
+    forever begin
+      to_slot(40);
+      ref_seen.push_back(int'(env.vif[1].pll_ref_pair_o));
+      hold_seen.push_back(int'(env.vif[1].pll_ref_hold_o));
+    end
+  endtask
+
+  // The reference of the slave chip against the CHIP_CTRL rules. The hold
+  // rises in frame hold_frame, the reference moves to the lowest pair in
+  // DATA one frame later with the hold still high, the hold falls one frame
+  // after that, and the reference returns after the first frame of the
+  // reset pair in DATA.
+  function void check_reference(longint unsigned first, longint unsigned last);
+    int moved_to = reset_pair == 0 ? 1 : 0;
+    for (longint unsigned f = first; f <= last; f++) begin
+      int index = int'(f - first);
+      int ref_expected;
+      int hold_expected;
+      if (f < hold_frame) begin
+        ref_expected  = reset_pair;
+        hold_expected = 0;
+      end else if (f == hold_frame) begin
+        ref_expected  = reset_pair;
+        hold_expected = 1;
+      end else if (f == hold_frame + 1) begin
+        ref_expected  = moved_to;
+        hold_expected = 1;
+      end else if (f <= back_frame) begin
+        ref_expected  = moved_to;
+        hold_expected = 0;
+      end else begin
+        ref_expected  = reset_pair;
+        hold_expected = 0;
+      end
+      if (index >= ref_seen.size()) break;
+      if (ref_seen[index] != ref_expected || hold_seen[index] != hold_expected) begin
+        if (ref_ok) begin
+          tb_error($sformatf(
+                   "slave chip: frame %0d shows reference %0d and hold %0d, expected %0d and %0d",
+                   f,
+                   ref_seen[index],
+                   hold_seen[index],
+                   ref_expected,
+                   hold_expected
+                   ));
+        end
+        ref_ok = 0;
+      end
+    end
+    tb_info($sformatf(
+            "slave chip: hold from frame %0d, reference back on pair %0d after frame %0d, %s",
+            hold_frame,
+            reset_pair,
+            back_frame,
+            ref_ok ? "as the CHIP_CTRL rules give" : "differs from the CHIP_CTRL rules"
+            ));
+  endfunction
+
+  task body();
+    longint unsigned done_cycle;
+    longint unsigned watch_first;
+    mz_b2b_end far;
+    mz_b2b_end own;
+
+    start_sequencers();
+    wait_data(
+        longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+    if (!all_in(ST_DATA)) begin
+      tb_info("the link never came up, so no pair is reset");
+      report_startup();
+      return;
+    end
+    frames(data_symbols);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) beats_before[c][p] = env.ends[c][p].beats_compared;
+    end
+
+    // Reset one pair in DATA and follow the slave chip's reference
+    own = env.ends[reset_chip][reset_pair];
+    far = env.ends[1-reset_chip][reset_pair];
+    watch_first = env.frame + 1;
+    fork
+      watch_reference();
+    join_none
+    to_slot(2);
+    write_at(reset_chip, pair_addr(reset_pair, REG_PAIR_CMD), 1 << CMD_RESET, done_cycle);
+    reset_write_frame = frame_of(done_cycle);
+    own.pair_reset(reset_write_frame);
+    tb_info($sformatf("%s: pair reset written in frame %0d", own.label, reset_write_frame));
+    frames(3);
+    reload_shaper(reset_chip, reset_pair);
+
+    // Wait for the far end to declare the loss, then for both ends in DATA
+    while (far.design_state == ST_DATA && env.frame < reset_write_frame + 4 * B2B_SEQ_LOS_COUNT +
+           400) begin
+      frames(1);
+    end
+    check(far.design_state == ST_SILENCE, $sformatf(
+          "%s: in %s, expected SILENCE after the far end's reset",
+          far.label,
+          b2b_state_name(
+              far.design_state
+          )
+          ));
+    hold_frame = reset_chip == 1 ? reset_write_frame : env.frame;
+    tb_info($sformatf("%s: left DATA in frame %0d", far.label, env.frame));
+    wait_data(
+        longint'(2 * plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+    back_frame = env.frame;
+    while (env.ends[1][reset_pair].transition_frames.size() != 0 &&
+           env.ends[1][reset_pair].design_state == ST_DATA &&
+           env.ends[1][reset_pair].transitions[$] == ST_DATA) begin
+      back_frame = env.ends[1][reset_pair].transition_frames[$];
+      break;
+    end
+    frames(data_symbols);
+    frames(B2B_TRACEBACK + 4);
+    disable fork;
+
+    report_startup();
+    check_reference(watch_first, env.frame - 1);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        logic [31:0] data;
+        read_ok(c, pair_addr(p, REG_CNT_SIGNAL_LOST), data);
+        tb_info($sformatf(
+                "%s: CNT_SIGNAL_LOST %0d, %0d beats compared after the reset",
+                e.label,
+                data,
+                e.beats_compared - beats_before[c][p]
+                ));
+        if (p == reset_pair && c != reset_chip) begin
+          check(data == 1, $sformatf("%s: CNT_SIGNAL_LOST %0d, expected 1", e.label, data));
+        end
+        if (p != reset_pair) begin
+          check(
+              e.transitions.size() != 0 && e.transitions[$] == ST_DATA &&
+                e.transition_frames[$] < reset_write_frame,
+              $sformatf("%s: left DATA while another pair was reset", e.label));
+        end
+      end
+    end
+    check_decoder(data_symbols / 2);
+  endtask
+endclass
