@@ -63,8 +63,10 @@ not exist yet.
      - The far end's marker counts as its acknowledge, an end sends one
        complete acknowledged frame before its marker, and the marker is found
        with up to 16 bit errors.
-     - Planned: each export frame and each marker dropped in turn, in both
-       directions and every order of arrival
+     - b2b_l1_frame*, b2b_l1_marker_to_* and b2b_l1_*_late: the first and
+       second export frame of each end and each marker corrupted in turn on
+       the way to the other end, with either end's frames arriving first.
+       Fails while no export frame gets through (see the known issues)
    * - Echo adaptation ignored the tentative decisions, which the requirements
        ask to drive it.
      - minor
@@ -154,7 +156,9 @@ not exist yet.
      - Fixed. The PLL holds its frequency and the reference moves to a pair in
        DATA (``CHIP_CTRL``, ``pll_ref_pair_o``, ``pll_ref_hold_o``).
      - pll_ref_failover: reference pair reset and sent to FAIL under traffic
-       on a slave chip, hold, move and return, the other pairs bit-exact
+       on a slave chip, hold, move and return, the other pairs bit-exact.
+       b2b_los_slave and b2b_los_master: the slave's reference pair reset, or
+       lost through loss of signal, back to back
    * - One FIFO error shifted the pairing of samples and symbols for good.
      - serious
      - Fixed by zero substitution and discard counts. The testbench models the
@@ -167,8 +171,10 @@ not exist yet.
      - Fixed in the specification by loss-of-signal detection, which returns
        the far end to SILENCE. The sequencer implements it.
      - los_ref_move for the loss detection at one end, its return to
-       SILENCE and the move of the timing reference. Planned: back-to-back
-       pair reset of one end in DATA, both ends back in DATA
+       SILENCE and the move of the timing reference. b2b_los_master and
+       b2b_los_slave: pair reset of one end in DATA, loss declared at the
+       other end, both ends back in DATA, the other pairs bit-exact. Fails
+       while the startup does not reach DATA
    * - A rate change lost payload bits because beats carried no bit count.
      - serious
      - Fixed by ``tx_payload_bits_o`` and ``rx_payload_bits_o``.

@@ -44,7 +44,8 @@ that is specified but not built. They are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
 failing.
 
-============================== =============================================Test                           Reason
+============================== ====================================================
+Test                           Reason
 ============================== ====================================================
 ``seq_regs``                   The sequencer, monitor, receiver and export
                                registers are not mapped.
@@ -71,7 +72,7 @@ failing.
 ``ec_leak_edges``,
 ``ec_counters``, ``ec_window``
 ============================== ====================================================
-=======
+
 Failing tests
 -------------
 
@@ -142,10 +143,65 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
 ``b2b_postcursor``        DFE_EXPORT. Expected: b_1 and ``MON_PWR_E`` near the float
                           model's. Seen: the DFE window and ``MON_PWR_E`` answer
                           with PSLVERR.
+``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
+``b2b_l1_*``,             pair in DATA with no FAIL. Seen: every state change of
+``b2b_los_*``             the design agrees with the sequencer model up to
+                          DFE_EXPORT (master frame 9,438, slave 9,467 and 9,468),
+                          but no end finds an export frame, in the design or in
+                          the model, so every pair stays in DFE_EXPORT until the
+                          export timeout. From the first frame the design also
+                          differs from the model: ``pll_phase_o`` stays 0 from
+                          FAR_TRAIN on (slave pair 1, symbol 231: model 65456),
+                          z differs from the first symbol after the equalizer
+                          starts (slave pair 1, symbol 424: 7004, model 6875),
+                          xf_0 and xf_1 stay 0 (slave pair 1, symbol 468: model
+                          5 and 4), and ``tcs_rx_dec`` gives no pulse in any
+                          frame. The L1 and loss tests stop where the startup
+                          does, so their drops, the loss detection and the
+                          reference move are not reached.
 ========================= ==========================================================
 
 Weaknesses found
 ----------------
+
+- In the back-to-back startup the model itself does not reach DATA. With
+  the reference tap alone, 32 % of the slave model's 2-PAM decisions in
+  FAR_TRAIN disagree with the master's training symbols (seed 1, best lag
+  33 symbols), and after the equalizer and feedback equalizer start, the
+  agreement falls to about 57 % of symbols. The
+  sampling phase of the channel follows the design's ``pll_phase_o``, which
+  stays 0, not the model's timing loop. No export frame is then found by
+  the model, so the startup tests cannot show the export handshake until the
+  link's 2-PAM decisions are right. The step settings were not varied
+  beyond ``RX_FFE_CTRL.MU_SHIFT`` 10 and 14, which changed nothing before
+  the feedback equalizer's effect set in.
+- The ERLE check of the startup specification compares the monitors
+  ``MON_PWR_D`` and ``MON_PWR_R``. In the back-to-back short loop without
+  NEXT, the model's monitors give only 6.5 to 6.8 dB after the slave's
+  3,000-symbol final echo training (0.1 to 3.4 dB with NEXT and 2,000
+  symbols), far below the 45 dB of the reset value of ``SEQ_ERLE_MIN``. The
+  startup tests set ``SEQ_ERLE_MIN`` to 1 and ``SEQ_MSE_MAX`` to -12 dB, so
+  these two checks are not tested against their reset values.
+- A marker with more than 16 errors is not found, and the specification
+  gives no second marker, so the receiving end never enters data mode and
+  fails with cause 4 while the far end is already in DATA. The L1 tests
+  therefore give the marker 12 errors and do not drop it whole.
+- The drop tests take the far end's symbols from the model's transmitter,
+  so only pairs 0 and 1 are dropped, and the drop window assumes a loop
+  delay of four symbols, where the measured lag from the far end's symbol
+  to the model's decision is 33 symbols. The frame burst of 24 symbols and
+  the marker's spread leave room for either reading, but the window has
+  not been seen to hit the intended symbols, because no frame is found.
+- Not written: the rate change under traffic with ``COMMIT_AT_INDEX`` (L2
+  and the receive bit count), use case 1 (four pairs at 128-PAM with
+  jittered strobes, the work counters and the 40,000-symbol length with its
+  CI length) and use case 4 (rate change, bank swap or reset of one pair
+  under traffic with snapshot readback). Each needs the startup to reach
+  DATA first.
+- A full startup test runs about 12,000 frames, about 3 minutes of one
+  core when the machine is idle, and the loss tests nearly twice that once
+  the link comes up. Eleven such tests, each run twice, add about
+  70 core-minutes to ``make test``.
 
 - The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
   FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below

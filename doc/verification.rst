@@ -472,18 +472,22 @@ Decision-directed echo adaptation       DUPLEX_TRAIN and DATA back to back, bit-
                                         slicer MSE against the floating-point model. The
                                         ``b2b_duplex_*`` and ``b2b_data_*`` tests cover all but
                                         the bit-exact part.
-Far end left in DATA after a reset      Back to back, one end's pair reset in DATA, loss of signal
-                                        detected at the other end, both ends back in DATA
-Receive payload bit count               Rate change under traffic with every decoded beat and its
-                                        ``rx_payload_bits_o`` compared
-Export handshake with lost frames       Each export frame and each marker dropped in turn, in both
-                                        directions and every order of arrival
+Receive payload bit count               Rate change under traffic, committed with
+                                        ``COMMIT_AT_INDEX`` at the same DATA symbol index on the
+                                        transmitter of one end and the receiver of the other, with
+                                        every decoded beat and its ``rx_payload_bits_o`` compared,
+                                        backpressure and an overrun around the change
 Large first postcursor                  Feedback tap b_1 converges to the channel's value and the
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Full startup                            IDLE to DATA on four pairs, every state change against the
-                                        model, and 40,000 symbols at 128-PAM with every loop adapting
+Use case 1                              All four pairs at 128-PAM on the short loop with every loop
+                                        adapting, jittered converter strobes and payload
+                                        backpressure, 768 products and 768 updates per pair and
+                                        symbol, for 40,000 symbols
+Use case 4                              One pair changes rate, swaps its shaping bank or is reset
+                                        while the others carry traffic bit-exact, and a snapshot
+                                        readback gives one symbol's coefficients
 Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
                                         feedback coefficients, the MSE check, the export timeout
 ======================================= ===========================================================
@@ -602,8 +606,9 @@ end's accepted transmit beats, at the one offset that lines them up.
 Bring-up
 ~~~~~~~~
 
-The sequencer is not used. Every test sets the states through
-``MODE.MANUAL`` and commits both chips in the same frame, in the order of
+The tests of the table below that start with ``b2b_data``, ``b2b_duplex``,
+``b2b_postcursor`` and ``b2b_rx_backpressure`` do not use the sequencer.
+Each sets the states through ``MODE.MANUAL`` and commits both chips in the same frame, in the order of
 the startup specification: SILENCE, then master ECHO_TRAIN with the slave
 in FAR_TRAIN, then the reverse, then master ECHO_TRAIN again, then both in
 DUPLEX_TRAIN. The data tests then commit DFE_EXPORT, read each end's
@@ -620,6 +625,66 @@ peak symbol response of the channel table. The segments are shortened to
 1,000, 6,000, 6,000 and 3,000 symbols (``+SEG2`` to ``+SEG5`` change them),
 and the data tests measure 3,000 DATA symbols after 500
 (``+DATA_SYMBOLS``). ``+ERROR_LIMIT`` raises the error limit of 50.
+
+Sequencer bring-up
+~~~~~~~~~~~~~~~~~~
+
+The startup tests (``b2b_startup``, ``b2b_l1_*`` and ``b2b_los_*``) run
+both chips through the sequencer. After the settings above, every pair gets
+the segment registers of the table below with ``MODE.MANUAL`` clear and a
+``COMMIT``, and then ``SEQ_CTRL.ENABLE`` is written on all eight pairs in
+one frame. NEXT is off unless you add ``+NEXT``.
+
+=========================== ================ =============================================
+Register                    Value            Reason
+=========================== ================ =============================================
+``SEQ_QUIET``               64
+``SEQ_SEG2``                300              Not checked, and below the echo canceller's
+                                             384-symbol hold, so it does not train
+``SEQ_SEG3``, ``SEQ_SEG4``  3,000
+``SEQ_SEG5``                2,000
+``SEQ_GUARD``               64
+``SEQ_SILENCE_TIMEOUT``     4,096
+``SEQ_EXPORT_TIMEOUT``      12,000
+``SEQ_ERLE_MIN``            1                The monitors' ratio after 3,000 training
+                                             symbols is below 10 (see the known issues)
+``SEQ_MSE_MAX``             0x04000000       -12 dB, above the -14 to -19 dB that the
+                                             model's monitor shows after DUPLEX_TRAIN
+``SEQ_LOS_COUNT``           64
+=========================== ================ =============================================
+
+``+SEG2`` to ``+SEG5``, ``+ERLE_MIN``, ``+MSE_MAX`` (hexadecimal),
+``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand.
+
+The model's sequencer (``mz_model_seq_symbol``) runs for pairs 0 and 1 of
+each chip at every boundary, fed with the model receiver's dg_0(n),
+residual_0(n), e(n), growth, data index and export flags, the model
+transmitter's DATA flag, and an ``ACK_SENT`` that the testbench sets when
+the model sends the last symbol of an export frame whose header has the
+acknowledge bit. The model's state then drives the model's transmitter
+and receiver. At its export entry the testbench loads the model's export
+bank from the model's feedback taps, at its entry into SWITCHOVER it applies
+``PRE_LOAD``, and every coefficient that the model's deframer completes is
+written into the model's staging bank. ``SEQ_CTRL.ENABLE`` written in frame
+k is given to the model after its call for frame k, so that the pair leaves
+IDLE at the end of frame k + 1.
+
+The design's state is read from ``ctl_cfg_i.state`` of each ``mz_pair`` in
+slot 24 of every frame. On pairs 0 and 1 it must equal the model's state in
+every frame. On pairs 2 and 3 every change must be a move of the startup
+order. Every change is printed with its frame, and the model's monitors are
+printed at each of its moves.
+
+A drop corrupts the channel at the receiving end of pairs 0 and 1 by
+inverting the far-end part of each ADC sample for the symbols chosen, taken
+four symbols after the far end's model sends them. For an export frame the
+burst covers its bits 500 to 523, inside the coefficient field, so that the
+frame is received with a bad CRC. For the marker it inverts 12 single
+symbols, 8 apart from bit 20, within the 16 errors that the marker detector
+accepts. ``+DROP_TO`` names the receiving chip (0 master, 1 slave),
+``+DROP_FRAME`` the index of the far end's export frame, ``+DROP_MARKER``
+the marker, and ``+LATE`` with ``+LATE_BY`` lengthens one chip's
+``SEQ_SEG5`` to change the order of arrival.
 
 Tests
 ~~~~~
@@ -656,6 +721,35 @@ Test                      What it checks
                           Every beat and its bit count against the FIFO reference,
                           ``CNT_RX_OVERRUN`` equal to the beats the reference drops,
                           and ``IRQ_STATUS.RX_OVERRUN`` set.
+``b2b_startup``           Both chips from IDLE to DATA through the sequencer, the
+                          export handshake, the marker and SWITCHOVER. Every state
+                          against the sequencer model, no FAIL and
+                          ``SEQ_STATUS.FAIL_CAUSE`` 0, ``CNT_EXPORT_GOOD`` and
+                          ``CNT_EXPORT_BAD`` equal to the model's counts, and
+                          600 DATA symbols with every beat against the model's
+                          decoder.
+``b2b_l1_frame*``         As ``b2b_startup`` with the far end's first or second
+                          export frame dropped on the way to the slave
+                          (``_to_slave``) or the master (``_to_master``). The drop
+                          must take place, and the model must count the frame as
+                          bad.
+``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 errors in the marker on the
+                          way to one chip
+``b2b_l1_*_late``         The first export frame dropped on the way to one chip,
+                          with the other chip's ``SEQ_SEG5`` 1,500 symbols longer,
+                          so that the frames of the two ends arrive in the other
+                          order
+``b2b_los_*``             Startup to DATA, 600 DATA symbols, then ``PAIR_CMD.RESET``
+                          of pair 0 on the master (``_master``) or the slave. The far end
+                          must return to SILENCE with ``CNT_SIGNAL_LOST`` 1, both
+                          ends must reach DATA again with no FAIL, and pairs 1 to
+                          3 must stay in DATA, pair 1 bit-exact with the model.
+                          On the slave chip ``pll_ref_pair_o`` and
+                          ``pll_ref_hold_o`` are read in slot 40 of every frame:
+                          hold high in the frame in which pair 0 is lost, the
+                          reference on pair 1 with hold high one frame later,
+                          hold low the frame after, and the reference back on
+                          pair 0 after its first frame in DATA.
 ========================= =============================================================
 
 Every test also makes the comparisons with the fixed-point model above in
