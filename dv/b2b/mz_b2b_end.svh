@@ -100,6 +100,10 @@ class mz_b2b_end;
   int sent_pos[longint unsigned];
   int sent_frame[longint unsigned];
   int export_frames_sent;
+  longint tx_rate_index = -1;
+  int tx_rate_bits;
+  longint rx_rate_index = -1;
+  int rx_rate_bits;
   longint unsigned drops_made;
 
   // Observations of the frame in progress
@@ -216,6 +220,16 @@ class mz_b2b_end;
       return;
     end
     if (in_pair_reset) return;
+
+    // Take an indexed rate from its transmit DATA symbol on
+    if (tx_rate_index >= 0 && mz_model_tx_data_index(
+            model_pair
+        ) >= 0 && longint'(mz_model_tx_data_index(
+            model_pair
+        )) + 1 >= tx_rate_index) begin
+      tx_bits = tx_rate_bits;
+      tx_rate_index = -1;
+    end
     beat = tx_beat_valid ? tx_beat & ((1 << tx_bits) - 1) : 0;
     mz_model_tx_symbol(model_pair, state, tx_bits, mz_model_rxd_export_status(model_pair) & 1,
                        int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
@@ -251,6 +265,16 @@ class mz_b2b_end;
     if (model_pair < 0 || n == 0 || in_pair_reset) return;
 
     compare("x(n)", n, x, model_x);
+
+    // Take an indexed rate from its receive DATA symbol on
+    if (rx_rate_index >= 0 && mz_model_rxd_data_index(
+            model_pair
+        ) >= 0 && longint'(mz_model_rxd_data_index(
+            model_pair
+        )) + 1 >= rx_rate_index) begin
+      rx_bits = rx_rate_bits;
+      rx_rate_index = -1;
+    end
     mz_model_rx_symbol(model_pair, state, d1, d0, int'(adc_started), 0, int'(in_guard(n)), 0,
                        echo[0], echo[1], model_res[0], model_res[1], model_dg[0], model_dg[1],
                        delta[0], delta[1], g, power, products, updates, acc_sat, coef_sat);

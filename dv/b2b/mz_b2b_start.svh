@@ -14,6 +14,18 @@ localparam int B2B_SEQ_MSE_MAX = 'h0400_0000;
 localparam int B2B_SEQ_LOS_COUNT = 64;
 localparam int B2B_SEQ_DATA_SYMBOLS = 600;
 localparam int B2B_SEQ_SETTLE = 4000;
+localparam int B2B_SEQ_ERROR_LIMIT = 1000;
+
+localparam int unsigned B2B_EC_PRODUCTS = 768;
+
+// Use case 1 runs 2,000 DATA symbols in CI, and the required 40,000 with +FULL
+localparam int B2B_UC1_SYMBOLS = 40000;
+localparam int B2B_UC1_CI_SYMBOLS = 2000;
+localparam int unsigned B2B_UC1_COUNTERS[3] = '{
+    REG_CNT_DAC_UNDER,
+    REG_CNT_ADC_OVER,
+    REG_CNT_ADC_UNDER
+};
 
 class mz_b2b_startup extends mz_b2b_test;
   int seg5[B2B_CHIPS];
@@ -29,6 +41,10 @@ class mz_b2b_startup extends mz_b2b_test;
     int late_chip = -1;
     int late_by = 0;
     super.new(name, env);
+
+    // Let the run reach the sequencer's decisions, because every kind of
+    // datapath difference is printed at most a few times per pair
+    tb_error_limit = B2B_SEQ_ERROR_LIMIT;
     plan = b2b_default_plan("short", $test$plusargs("NEXT"), 3);
     plan.quiet = B2B_SEQ_QUIET;
     plan.seg2 = B2B_SEQ_SEG2;
@@ -427,5 +443,185 @@ class mz_b2b_loss extends mz_b2b_startup;
       end
     end
     check_decoder(data_symbols / 2);
+  endtask
+endclass
+
+// Rate change under traffic: the master's transmitter and the slave's
+// receiver on pair 0 change at one DATA symbol index, with the slave's sink
+// held across the change so that the FIFO overruns
+class mz_b2b_rate extends mz_b2b_startup;
+  int new_bits = 5;
+  int ahead = 200;
+  int hold_before = 20;
+  int hold_symbols = 40;
+
+  function new(string name, mz_b2b_env env);
+    super.new(name, env);
+    void'($value$plusargs("NEW_BITS=%d", new_bits));
+    budget += longint'(ahead + data_symbols) * TB_SLOTS;
+  endfunction
+
+  task body();
+    logic [31:0] data;
+    longint unsigned index;
+    longint unsigned new_beats = 0;
+    mz_b2b_end tx_end;
+    mz_b2b_end rx_end;
+
+    start_sequencers();
+    wait_data(
+        longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+    if (!all_in(ST_DATA)) begin
+      tb_info("the link never came up, so no rate is changed");
+      report_startup();
+      return;
+    end
+    frames(data_symbols / 2);
+
+    // Stage the new rate on both ends and commit it at one index
+    tx_end = env.ends[0][0];
+    rx_end = env.ends[1][0];
+    write_ok(0, pair_addr(0, REG_RATE), {21'h0, 3'(plan.rx_bits), 5'h0, 3'(new_bits)});
+    write_ok(1, pair_addr(0, REG_RATE), {21'h0, 3'(new_bits), 5'h0, 3'(plan.rx_bits)});
+    read_ok(0, pair_addr(0, REG_TX_DATA_INDEX), data);
+    index = longint'(data) + ahead;
+    tx_end.tx_rate_bits = new_bits;
+    tx_end.tx_rate_index = longint'(index);
+    rx_end.rx_rate_bits = new_bits;
+    rx_end.rx_rate_index = longint'(index);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      write_ok(c, pair_addr(0, REG_COMMIT_INDEX), 32'(index));
+      write_ok(c, pair_addr(0, REG_PAIR_CMD), 1 << CMD_COMMIT_AT_INDEX);
+    end
+    tb_info($sformatf("pair 0: %0d bits from DATA symbol %0d, master to slave", new_bits, index));
+
+    // Hold the slave's sink across the change, past the FIFO depth
+    frames(ahead - hold_before);
+    env.rx_hold[1][0] = 1;
+    frames(hold_symbols);
+    env.rx_hold[1][0] = 0;
+    frames(data_symbols);
+    frames(B2B_TRACEBACK + 4);
+
+    report_startup();
+    foreach (rx_end.rx_beats[i]) if (rx_end.rx_beats[i].bits == new_bits) new_beats++;
+    tb_info($sformatf(
+            "%s: %0d beats with %0d bits, %0d dropped by the reference",
+            rx_end.label,
+            new_beats,
+            new_bits,
+            rx_end.drops
+            ));
+    check(new_beats > 0, $sformatf("%s: no beat carries %0d bits", rx_end.label, new_bits));
+    check(rx_end.drops > 0, "the held sink caused no overrun, so the test shows nothing");
+    read_ok(1, pair_addr(0, REG_CNT_RX_OVERRUN), data);
+    check(data == rx_end.drops, $sformatf(
+          "%s: CNT_RX_OVERRUN %0d, the reference dropped %0d", rx_end.label, data, rx_end.drops));
+    check_decoder(data_symbols / 2);
+  endtask
+endclass
+
+// Use case 1: four pairs at 128-PAM with every loop adapting, the strobes
+// jittered by one cycle and the sink taking about 70 % of the cycles
+class mz_b2b_uc1 extends mz_b2b_startup;
+  longint unsigned run_symbols = B2B_UC1_CI_SYMBOLS;
+
+  function new(string name, mz_b2b_env env);
+    super.new(name, env);
+    plan.rx_bits = 6;
+    if ($test$plusargs("FULL")) run_symbols = B2B_UC1_SYMBOLS;
+    void'($value$plusargs("UC1_SYMBOLS=%d", run_symbols));
+    budget += longint'(run_symbols) * TB_SLOTS;
+  endfunction
+
+  // Work counters of every pair: the last pass, and the totals over a run
+  task read_totals(output longint unsigned prod[B2B_CHIPS][TB_PAIRS],
+                   output longint unsigned upd[B2B_CHIPS][TB_PAIRS], output longint unsigned frame);
+    logic [31:0] data;
+    to_slot(24);
+    frame = env.frame;
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        read_ok(c, pair_addr(p, REG_EC_PROD_TOTAL), data);
+        prod[c][p] = data;
+        read_ok(c, pair_addr(p, REG_EC_UPD_TOTAL), data);
+        upd[c][p] = data;
+        read_ok(c, pair_addr(p, REG_EC_PROD_LAST), data);
+        check(data == B2B_EC_PRODUCTS, $sformatf(
+              "%s: EC_PROD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+        read_ok(c, pair_addr(p, REG_EC_UPD_LAST), data);
+        check(data == B2B_EC_PRODUCTS, $sformatf(
+              "%s: EC_UPD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+      end
+    end
+    check(env.frame == frame, "testbench: the counter reads spread over two frames");
+  endtask
+
+  task body();
+    longint unsigned prod0[B2B_CHIPS][TB_PAIRS];
+    longint unsigned upd0[B2B_CHIPS][TB_PAIRS];
+    longint unsigned prod1[B2B_CHIPS][TB_PAIRS];
+    longint unsigned upd1[B2B_CHIPS][TB_PAIRS];
+    longint unsigned first;
+    longint unsigned last;
+    logic [31:0] data;
+
+    tb_info($sformatf(
+            "use case 1 over %0d DATA symbols (+FULL runs %0d)", run_symbols, B2B_UC1_SYMBOLS));
+    start_sequencers();
+    wait_data(
+        longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+    if (!all_in(ST_DATA)) begin
+      tb_info("the link never came up, so use case 1 is not run");
+      report_startup();
+      return;
+    end
+
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) env.ends[c][p].start_mse();
+    end
+    read_totals(prod0, upd0, first);
+    frames(run_symbols);
+    read_totals(prod1, upd1, last);
+    frames(B2B_TRACEBACK + 4);
+
+    report_startup();
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        longint unsigned products = (prod1[c][p] - prod0[c][p]) & 32'hFFFF_FFFF;
+        longint unsigned updates = (upd1[c][p] - upd0[c][p]) & 32'hFFFF_FFFF;
+        longint unsigned expected = (last - first) * B2B_EC_PRODUCTS;
+        tb_info($sformatf(
+                "%s: %0d products and %0d updates over %0d symbols, slicer MSE %.2f dB, float model %.2f dB",
+                e.label,
+                products,
+                updates,
+                last - first,
+                e.mse_design_db(),
+                e.mse_float_db()
+                ));
+        check(products == expected && updates == expected, $sformatf(
+              "%s: %0d products and %0d updates, expected %0d of each",
+              e.label,
+              products,
+              updates,
+              expected
+              ));
+        foreach (B2B_UC1_COUNTERS[i]) begin
+          read_ok(c, pair_addr(p, B2B_UC1_COUNTERS[i]), data);
+          check(data == 0, $sformatf(
+                "%s: counter 0x%03h reads %0d, a converter sample was missed",
+                e.label,
+                B2B_UC1_COUNTERS[i],
+                data
+                ));
+        end
+        read_ok(c, pair_addr(p, REG_CNT_RX_OVERRUN), data);
+        check(data == e.drops, $sformatf(
+              "%s: CNT_RX_OVERRUN %0d, the reference dropped %0d", e.label, data, e.drops));
+      end
+    end
+    check_decoder(int'(run_symbols / 2));
   endtask
 endclass

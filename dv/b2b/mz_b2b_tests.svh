@@ -393,6 +393,8 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_backpressure backpressure;
   mz_b2b_startup startup;
   mz_b2b_loss loss;
+  mz_b2b_rate rate;
+  mz_b2b_uc1 uc1;
   if (name == "b2b_startup" || name.substr(0, 6) == "b2b_l1_") begin
     startup = new(name, env);
     return startup;
@@ -400,6 +402,14 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   if (name == "b2b_los_master" || name == "b2b_los_slave") begin
     loss = new(name, env, name == "b2b_los_slave");
     return loss;
+  end
+  if (name == "b2b_l2_rate") begin
+    rate = new(name, env);
+    return rate;
+  end
+  if (name == "b2b_uc1") begin
+    uc1 = new(name, env);
+    return uc1;
   end
   case (name)
     "b2b_data_short": begin
