@@ -80,8 +80,10 @@ not exist yet.
      - Each direction counts DATA symbols from its marker, each half of an
        indexed commit uses its own counter, and every symbol carries its rate
        through the traceback.
-     - apb_regs for the transmit half of the indexed commit. Planned:
-       back-to-back rate change under traffic with every decoded beat compared
+     - apb_regs for the transmit half of the indexed commit. b2b_l2_rate:
+       back-to-back rate change under traffic at one index, every decoded
+       beat and its bit count compared, an overrun across the change. Fails
+       while the startup does not reach DATA
    * - A coefficient access issued between a pair reset request and its
        boundary read undefined data from the clearing pass, or a write
        overrode its zeros.
@@ -178,5 +180,5 @@ not exist yet.
    * - A rate change lost payload bits because beats carried no bit count.
      - serious
      - Fixed by ``tx_payload_bits_o`` and ``rx_payload_bits_o``.
-     - tx_pam_all for the transmit bit count at every rate. Planned: the
-       receive side
+     - tx_pam_all for the transmit bit count at every rate. b2b_l2_rate for
+       the receive side

@@ -145,7 +145,7 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
                           with PSLVERR.
 ``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
 ``b2b_l1_*``,             pair in DATA with no FAIL. Seen: every state change of
-``b2b_los_*``             the design agrees with the sequencer model up to
+``b2b_los_*``,            the design agrees with the sequencer model up to
                           DFE_EXPORT (master frame 9,438, slave 9,467 and 9,468),
                           but no end finds an export frame, in the design or in
                           the model, so every pair stays in DFE_EXPORT until the
@@ -157,8 +157,10 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
                           xf_0 and xf_1 stay 0 (slave pair 1, symbol 468: model
                           5 and 4), and ``tcs_rx_dec`` gives no pulse in any
                           frame. The L1 and loss tests stop where the startup
-                          does, so their drops, the loss detection and the
-                          reference move are not reached.
+                          does, so their drops, the loss detection, the
+                          reference move, the rate change and use case 1 are
+                          not reached. ``b2b_l2_rate`` and ``b2b_uc1`` fail the
+                          same way.
 ========================= ==========================================================
 
 Weaknesses found
@@ -192,16 +194,18 @@ Weaknesses found
   to the model's decision is 33 symbols. The frame burst of 24 symbols and
   the marker's spread leave room for either reading, but the window has
   not been seen to hit the intended symbols, because no frame is found.
-- Not written: the rate change under traffic with ``COMMIT_AT_INDEX`` (L2
-  and the receive bit count), use case 1 (four pairs at 128-PAM with
-  jittered strobes, the work counters and the 40,000-symbol length with its
-  CI length) and use case 4 (rate change, bank swap or reset of one pair
-  under traffic with snapshot readback). Each needs the startup to reach
-  DATA first.
+- Not written: use case 4 (rate change, bank swap or reset of one pair
+  under traffic with snapshot readback). The rate change test
+  (``b2b_l2_rate``) and use case 1 (``b2b_uc1``) are written but have never
+  reached DATA, so their checks after the startup have not run.
+- Use case 1 runs 2,000 DATA symbols in CI. The required 40,000 symbols
+  (``+FULL``) would take about 10 minutes of one core on their own, beyond
+  the CI budget. Its MSE has not been measured, because the link does not
+  come up, and it runs without NEXT unless ``+NEXT`` is given.
 - A full startup test runs about 12,000 frames, about 3 minutes of one
   core when the machine is idle, and the loss tests nearly twice that once
-  the link comes up. Eleven such tests, each run twice, add about
-  70 core-minutes to ``make test``.
+  the link comes up. Thirteen such tests, each run twice, add about
+  80 core-minutes to ``make test``.
 
 - The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
   FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below

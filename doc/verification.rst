@@ -472,19 +472,10 @@ Decision-directed echo adaptation       DUPLEX_TRAIN and DATA back to back, bit-
                                         slicer MSE against the floating-point model. The
                                         ``b2b_duplex_*`` and ``b2b_data_*`` tests cover all but
                                         the bit-exact part.
-Receive payload bit count               Rate change under traffic, committed with
-                                        ``COMMIT_AT_INDEX`` at the same DATA symbol index on the
-                                        transmitter of one end and the receiver of the other, with
-                                        every decoded beat and its ``rx_payload_bits_o`` compared,
-                                        backpressure and an overrun around the change
 Large first postcursor                  Feedback tap b_1 converges to the channel's value and the
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Use case 1                              All four pairs at 128-PAM on the short loop with every loop
-                                        adapting, jittered converter strobes and payload
-                                        backpressure, 768 products and 768 updates per pair and
-                                        symbol, for 40,000 symbols
 Use case 4                              One pair changes rate, swaps its shaping bank or is reset
                                         while the others carry traffic bit-exact, and a snapshot
                                         readback gives one symbol's coefficients
@@ -750,6 +741,26 @@ Test                      What it checks
                           reference on pair 1 with hold high one frame later,
                           hold low the frame after, and the reference back on
                           pair 0 after its first frame in DATA.
+``b2b_l2_rate``           Startup to DATA, then 5 bits per symbol committed with
+                          ``COMMIT_AT_INDEX`` at the master's ``TX_DATA_INDEX`` plus
+                          200 for the master's transmitter and the slave's receiver
+                          of pair 0 (``+NEW_BITS`` changes the rate). The slave's
+                          sink is held for 40 symbols from 20 symbols before the
+                          change. Every beat and its bit count against the model,
+                          which changes its rates at the same index, beats with the
+                          new count seen, and ``CNT_RX_OVERRUN`` equal to the
+                          reference's drops, which must not be zero.
+``b2b_uc1``               Use case 1. Startup to DATA at 6 bits per symbol (128-PAM)
+                          on every pair, with the one-cycle strobe jitter of the
+                          strobe drivers and the sink ready in about 70 % of the
+                          cycles. Over 2,000 DATA symbols in CI, or the required
+                          40,000 with ``+FULL`` (``+UC1_SYMBOLS`` sets any length),
+                          ``EC_PROD_TOTAL`` and ``EC_UPD_TOTAL`` of every pair
+                          must grow by exactly 768 per symbol, ``EC_PROD_LAST`` and
+                          ``EC_UPD_LAST`` read 768 at both ends of the run, the
+                          converter counters stay 0 and ``CNT_RX_OVERRUN`` equals the
+                          reference's drops. The slicer MSE of every pair is
+                          printed beside the float model's.
 ========================= =============================================================
 
 Every test also makes the comparisons with the fixed-point model above in
