@@ -210,17 +210,18 @@ PWR + ((V - PWR) >> K) with a rounding-down shift. V is min(v^2 >> 6,
 ``MON_PWR_E`` / 2^30 is the mean square slicer error, and during echo
 training the ratio ``MON_PWR_D`` / ``MON_PWR_R`` is the ERLE.
 
-The monitors take the phase-0 values dg_0(n) and residual_0(n) and the error
-e(n) given up to slot 40 of frame n. A value that is not given in a frame
-counts as zero.
+The monitors take the phase-0 values dg_0(n) and residual_0(n) given up to
+slot 39 of frame n and the error e(n) given in slot 40. A value that is not
+given in a frame counts as zero.
 
 ``MON_PM_GROWTH`` is a 24-bit leaky average of the growth of the best path
 metric (receiver specification) in units of 2^-8, updated as
 A + ((growth x 2^8 - A) >> ``MON_SHIFT``) in data mode and cleared at
-receive DATA symbol 0. The growth of symbol n must be given by slot 44 of
-frame n. A frame counts as in data mode when ``RX_DATA`` is set in slot 44.
-In the first such frame the average starts from zero, and outside data mode
-it holds.
+receive DATA symbol 0. The decision unit gives the growth of symbol n in
+slot 45 of frame n, after the update of that frame, so the update in frame n
+takes the growth of symbol n - 1. A frame counts as in data mode when
+``RX_DATA`` is set in slot 44. In the first such frame no growth has been
+given and the average is zero, and outside data mode it holds.
 
 Snapshots
 ---------
