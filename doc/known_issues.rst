@@ -11,45 +11,22 @@ Features not yet built
 ============================================ ===================================================
 Item                                         Reason and present behaviour
 ============================================ ===================================================
-Equalizer and timing loop                    Specified in the receiver specification, not built.
-                                             ``pll_phase_o`` stays zero, and the echo canceller's
-                                             filtered symbols are tied to zero.
-Decision unit (feedback equalizer, slicers,  Specified, not built. The receive payload port
-export receiver, receive payload FIFO)       stays idle, and the
-                                             slicer error into the step control is tied to zero,
-                                             so the decision-directed echo update (full-duplex
-                                             states) writes unchanged coefficients.
-Trellis decoder in the top level             The decoder is built and passes its unit testbench,
-                                             but it is not yet instantiated in the decision unit.
-FFE and DFE windows                          Mapped and passed to the receiver and decision unit,
-                                             which answer them once they are built. Until then
-                                             an access to them waits without end.
-Sequencer, snapshots and monitors            Built and checked by the unit's assertions only.
-                                             No top-level test drives a pair through the
-                                             sequence yet.
-                                             ``pll_phase_o`` stays zero, the FFE window answers
-                                             with an error, and the echo canceller's filtered
-                                             symbols are tied to zero.
-Decision unit at the top level               Built with the trellis decoder inside it, but the
-                                             equalizer gives it no z(n), so no top-level test
-                                             reaches it and its outputs stay idle. Until the
-                                             model and the top-level tests cover it, its
-                                             arithmetic has been checked only against a
-                                             throwaway harness and its bound checkers. The
-                                             control unit does not yet open the DFE window, take
-                                             ``RX_DATA_INDEX`` for the indexed commit, or load
-                                             ``RATE.RX_BITS`` on the rate-load event.
-Sequencer, snapshots and monitors            Specified in the startup specification, not built.
-                                             With ``MODE.MANUAL`` clear a pair stays in IDLE, so
-                                             every state is set through ``MODE.MANUAL``. The
-                                             export acknowledge is zero. ``SNAP_REQ`` and
-                                             ``SNAP_RELEASE`` are accepted and have no effect.
-                                             The sequencer, monitor, timing, FFE, DFE and export
-                                             status registers are not mapped.
-Receive half of ``COMMIT_AT_INDEX``          Needs the receive DATA counter, so it stays pending
-                                             until a ``COMMIT`` or a reset.
-Loss of far-end signal                       Needs the receiver. The timing reference therefore
-                                             moves only on a pair reset or FAIL.
+Equalizer and timing loop                    Built. In the back-to-back startup tests
+                                             ``pll_phase_o`` stays zero where the model's phase
+                                             moves, z differs from the model from the first
+                                             symbol after the equalizer starts, and the filtered
+                                             symbols into the echo canceller stay zero.
+Decision unit at the top level               Built with the trellis decoder inside it. In the
+                                             back-to-back startup tests ``tcs_rx_dec`` gives no
+                                             pulse in any frame. The control unit does not yet
+                                             open the DFE window, take ``RX_DATA_INDEX`` for the
+                                             indexed commit, or load ``RATE.RX_BITS`` on the
+                                             rate-load event.
+Sequencer, snapshots and monitors            Built. The back-to-back startup tests drive the
+                                             sequencer from IDLE to DFE_EXPORT, and every state
+                                             change agrees with the sequencer model. Snapshots
+                                             and the loss of far-end signal are not yet reached
+                                             by a top-level test.
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
@@ -336,7 +313,6 @@ Weaknesses found
   and long loops are then too weak for error-free 16-PAM, so their
   data tests can fail on the payload check even with a correct design. The
   NEXT tables of the long loop are only 19 to 23 dB below its channel.
-  decision unit and the sequencer. The sequencer is not built.
 - A window read of the DFE coefficients completes at once, also while a
   snapshot of them is requested but not yet in force. The wait that the
   startup specification gives for such a read must come from the control

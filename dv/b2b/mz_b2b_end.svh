@@ -100,6 +100,8 @@ class mz_b2b_end;
   int sent_pos[longint unsigned];
   int sent_frame[longint unsigned];
   int export_frames_sent;
+  int last_growth_valid;
+  int last_growth;
   longint tx_rate_index = -1;
   int tx_rate_bits;
   longint rx_rate_index = -1;
@@ -161,6 +163,7 @@ class mz_b2b_end;
 
   function void global_reset();
     state = ST_IDLE;
+    last_growth_valid = 0;
     pending_state = -1;
     ffe_on = 0;
     data_mode = 0;
@@ -409,13 +412,18 @@ class mz_b2b_end;
       mz_model_seq_set(model_pair, int'(REG_SEQ_CTRL), 1);
       seq_enable_pending = 0;
     end
-    exp = mz_model_rxd_export_status(model_pair);
-    growth_valid = mz_model_rxd_growth(model_pair, growth);
+    exp   = mz_model_rxd_export_status(model_pair);
     index = mz_model_rxd_data_index(model_pair);
+
+    // The growth monitor of frame n takes the growth of symbol n - 1, which
+    // the decision unit gives after the update of its own frame
     mz_model_seq_symbol(model_pair, chip, 0, 0, -1, model_dg[0], model_res[0], model_e_fixed,
-                        growth_valid, growth, int'(index == 0), int'(index >= 0), exp & 1,
+                        last_growth_valid, last_growth, int'(index == 0), int'(index >= 0), exp & 1,
                         (exp >> 1) & 1, (exp >> 2) & 1, int'(ack_sent), model_tx_data, next_state,
                         events);
+    growth_valid = mz_model_rxd_growth(model_pair, growth);
+    last_growth_valid = growth_valid;
+    last_growth = growth;
   endfunction
 
   // Entry loads and the state of frame n + 1 from the model's sequencer
@@ -597,6 +605,7 @@ class mz_b2b_end;
     drained_echo.delete();
     drained_other.delete();
     ack_sent = 0;
+    last_growth_valid = 0;
     ffe_on = 0;
     data_mode = 0;
     fifo_level = 0;
