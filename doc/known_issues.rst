@@ -140,7 +140,7 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
 ``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
 ``b2b_l1_*``,             pair in DATA with no FAIL. Seen: every state change of
 ``b2b_los_*``,            the design agrees with the sequencer model up to
-                          DFE_EXPORT (master frame 9,438, slave 9,467 and 9,468),
+                          DFE_EXPORT (master frame 8,438, slave 8,467 and 8,468),
                           but no end finds an export frame, in the design or in
                           the model, so every pair stays in DFE_EXPORT until the
                           export timeout. From the first frame the design also
