@@ -31,6 +31,9 @@ localparam int B2B_MODEL_PAIRS = 4;
 localparam int B2B_SYM_SLOT = 40;
 localparam int B2B_STATE_SLOT = 24;
 localparam int B2B_REPORT_LIMIT = 5;
+localparam int B2B_SNAP_EC = 1;
+localparam int B2B_SNAP_FFE = 2;
+localparam int B2B_SNAP_DFE = 4;
 localparam int B2B_EXPORT_LAST = 1079;
 localparam int B2B_HEADER_ACK = 'h10;
 

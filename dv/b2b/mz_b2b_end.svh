@@ -101,6 +101,9 @@ class mz_b2b_end;
   int sent_frame[longint unsigned];
   int export_frames_sent;
   int last_growth_valid;
+  int snap_select;
+  longint unsigned snap_first = '1;
+  longint unsigned snap_last = '1;
   int last_growth;
   longint tx_rate_index = -1;
   int tx_rate_bits;
@@ -278,11 +281,13 @@ class mz_b2b_end;
       rx_bits = rx_rate_bits;
       rx_rate_index = -1;
     end
-    mz_model_rx_symbol(model_pair, state, d1, d0, int'(adc_started), 0, int'(in_guard(n)), 0,
-                       echo[0], echo[1], model_res[0], model_res[1], model_dg[0], model_dg[1],
-                       delta[0], delta[1], g, power, products, updates, acc_sat, coef_sat);
-    mz_model_rxd_symbol(model_pair, int'(ffe_on), 0, 0, rx_bits, model_z, model_y, model_a,
-                        model_e_fixed, model_xf[0], model_xf[1], model_theta, integ, rx_data);
+    mz_model_rx_symbol(model_pair, state, d1, d0, int'(adc_started), 0, int'(in_guard(n)),
+                       int'(snapped(n, B2B_SNAP_EC)), echo[0], echo[1], model_res[0], model_res[1],
+                       model_dg[0], model_dg[1], delta[0], delta[1], g, power, products, updates,
+                       acc_sat, coef_sat);
+    mz_model_rxd_symbol(model_pair, int'(ffe_on), int'(snapped(n, B2B_SNAP_FFE)), int'(snapped(
+                        n, B2B_SNAP_DFE)), rx_bits, model_z, model_y, model_a, model_e_fixed,
+                        model_xf[0], model_xf[1], model_theta, integ, rx_data);
     if (state == ST_IDLE) return;
 
     // Accumulate the ERLE of the model's residual_0 on the same sample
@@ -540,6 +545,11 @@ class mz_b2b_end;
       end
     end
     design_seen = -1;
+  endfunction
+
+  // Whether a snapshot of one set is in force in frame n
+  function bit snapped(longint unsigned n, int set);
+    return (snap_select & set) != 0 && n >= snap_first && n <= snap_last;
   endfunction
 
   // Moves of the startup order, for pairs that the model does not follow

@@ -17,6 +17,9 @@ localparam int B2B_SEQ_SETTLE = 4000;
 localparam int B2B_SEQ_ERROR_LIMIT = 1000;
 
 localparam int unsigned B2B_EC_PRODUCTS = 768;
+localparam int B2B_FFE_TAPS = 32;
+localparam int B2B_EC_HALF = 384;
+localparam int B2B_SNAP_EC_TAPS = 16;
 
 // Use case 1 runs 2,000 DATA symbols in CI, and the required 40,000 with +FULL
 localparam int B2B_UC1_SYMBOLS = 40000;
@@ -623,5 +626,121 @@ class mz_b2b_uc1 extends mz_b2b_startup;
       end
     end
     check_decoder(int'(run_symbols / 2));
+  endtask
+endclass
+
+// Use case 4: pair 3 changes rate, swaps its shaper bank and is reset while
+// pairs 0 to 2 carry traffic, and a snapshot of slave pair 0 is read back
+class mz_b2b_uc4 extends mz_b2b_startup;
+  int changed_pair = 3;
+  int snap_chip = 1;
+  int snap_pair = 0;
+
+  function new(string name, mz_b2b_env env);
+    super.new(name, env);
+    budget += longint'(2 * data_symbols + 4 * B2B_SEQ_LOS_COUNT) * TB_SLOTS;
+  endfunction
+
+  // Every word of the selected sets against the model's held values
+  task read_snapshot(string when, output int differences);
+    logic [31:0] data;
+    mz_b2b_end e = env.ends[snap_chip][snap_pair];
+    differences = 0;
+    for (int j = 0; j < B2B_FFE_TAPS; j++) begin
+      read_ok(snap_chip, pair_addr(snap_pair, WIN_FFE + 4 * j), data);
+      if (int'(signed'(data[23:0])) != mz_model_rxd_ffe(e.model_pair, j)) differences++;
+    end
+    for (int k = 1; k <= B2B_DFE_TAPS; k++) begin
+      read_ok(snap_chip, pair_addr(snap_pair, WIN_DFE + 4 * (k - 1)), data);
+      if (int'(signed'(data[23:0])) != mz_model_rxd_dfe(e.model_pair, k)) differences++;
+    end
+    for (int q = 0; q < 2; q++) begin
+      for (int k = 0; k < B2B_SNAP_EC_TAPS; k++) begin
+        read_ok(snap_chip, pair_addr(snap_pair, WIN_EC + 4 * (B2B_EC_HALF * q + k)), data);
+        if (int'(signed'(data[25:0])) != mz_model_ec_read(e.model_pair, q, k)) differences++;
+      end
+    end
+    tb_info($sformatf(
+            "%s: snapshot read %s, %0d words differ from the model", e.label, when, differences));
+  endtask
+
+  task body();
+    logic [31:0] data;
+    longint unsigned done_cycle;
+    longint unsigned index;
+    int differences;
+    mz_b2b_end snap_end;
+
+    start_sequencers();
+    wait_data(
+        longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+    if (!all_in(ST_DATA)) begin
+      tb_info("the link never came up, so use case 4 is not run");
+      report_startup();
+      return;
+    end
+    frames(data_symbols / 2);
+
+    // Change the rate of the master's transmitter and the slave's receiver
+    write_ok(0, pair_addr(changed_pair, REG_RATE), {21'h0, 3'(plan.rx_bits), 5'h0, 3'(4)});
+    write_ok(1, pair_addr(changed_pair, REG_RATE), {21'h0, 3'(4), 5'h0, 3'(plan.rx_bits)});
+    read_ok(0, pair_addr(changed_pair, REG_TX_DATA_INDEX), data);
+    index = longint'(data) + 100;
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      write_ok(c, pair_addr(changed_pair, REG_COMMIT_INDEX), 32'(index));
+      write_ok(c, pair_addr(changed_pair, REG_PAIR_CMD), 1 << CMD_COMMIT_AT_INDEX);
+    end
+    tb_info($sformatf("pair %0d: 4 bits from DATA symbol %0d", changed_pair, index));
+    frames(200);
+
+    // Swap the master's shaper banks, which hold the same taps
+    write_ok(0, pair_addr(changed_pair, REG_PAIR_CMD), 1 << CMD_SHP_SWAP);
+    tb_info($sformatf("master pair %0d: shaper banks swapped", changed_pair));
+    frames(100);
+
+    // Hold a snapshot of slave pair 0 and read it twice, frames apart
+    snap_end = env.ends[snap_chip][snap_pair];
+    write_ok(snap_chip, pair_addr(snap_pair, REG_SNAP_SEL), 32'h7);
+    to_slot(2);
+    write_at(snap_chip, pair_addr(snap_pair, REG_PAIR_CMD), 1 << CMD_SNAP_REQ, done_cycle);
+    snap_end.snap_select = B2B_SNAP_EC | B2B_SNAP_FFE | B2B_SNAP_DFE;
+    snap_end.snap_first  = frame_of(done_cycle) + 1;
+    snap_end.snap_last   = '1;
+    frames(2);
+    read_ok(snap_chip, pair_addr(snap_pair, REG_STATUS), data);
+    check(data[STATUS_SNAP_IN_FORCE], $sformatf(
+          "%s: SNAP_IN_FORCE clear two frames after SNAP_REQ", snap_end.label));
+    read_snapshot("first", differences);
+    check(differences == 0, $sformatf(
+          "%s: %0d snapshot words differ from the model", snap_end.label, differences));
+    frames(20);
+    read_snapshot("20 frames later", differences);
+    check(
+        differences == 0, $sformatf(
+        "%s: %0d snapshot words differ from the model after 20 frames", snap_end.label, differences
+        ));
+    to_slot(2);
+    write_at(snap_chip, pair_addr(snap_pair, REG_PAIR_CMD), 1 << CMD_SNAP_RELEASE, done_cycle);
+    snap_end.snap_last = frame_of(done_cycle);
+
+    // Reset the slave's pair, which trains again in the background
+    write_at(1, pair_addr(changed_pair, REG_PAIR_CMD), 1 << CMD_RESET, done_cycle);
+    env.ends[1][changed_pair].pair_reset(frame_of(done_cycle));
+    tb_info($sformatf("slave pair %0d: reset in frame %0d", changed_pair, frame_of(done_cycle)));
+    frames(data_symbols);
+    frames(B2B_TRACEBACK + 4);
+
+    report_startup();
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        if (p == changed_pair) continue;
+        check(
+            e.design_state == ST_DATA && e.transitions.size() != 0 &&
+                e.transition_frames[$] < index,
+            $sformatf("%s: left DATA while pair %0d changed", e.label, changed_pair));
+      end
+    end
+    check_decoder(data_symbols);
   endtask
 endclass

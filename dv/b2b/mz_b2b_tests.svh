@@ -395,6 +395,7 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_loss loss;
   mz_b2b_rate rate;
   mz_b2b_uc1 uc1;
+  mz_b2b_uc4 uc4;
   if (name == "b2b_startup" || name.substr(0, 6) == "b2b_l1_") begin
     startup = new(name, env);
     return startup;
@@ -406,6 +407,10 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   if (name == "b2b_l2_rate") begin
     rate = new(name, env);
     return rate;
+  end
+  if (name == "b2b_uc4") begin
+    uc4 = new(name, env);
+    return uc4;
   end
   if (name == "b2b_uc1") begin
     uc1 = new(name, env);
