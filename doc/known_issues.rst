@@ -153,8 +153,8 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
                           frame. The L1 and loss tests stop where the startup
                           does, so their drops, the loss detection, the
                           reference move, the rate change and use case 1 are
-                          not reached. ``b2b_l2_rate`` and ``b2b_uc1`` fail the
-                          same way.
+                          not reached. ``b2b_l2_rate``, ``b2b_uc1`` and
+                          ``b2b_uc4`` fail the same way.
 ========================= ==========================================================
 
 Weaknesses found
@@ -188,18 +188,19 @@ Weaknesses found
   to the model's decision is 33 symbols. The frame burst of 24 symbols and
   the marker's spread leave room for either reading, but the window has
   not been seen to hit the intended symbols, because no frame is found.
-- Not written: use case 4 (rate change, bank swap or reset of one pair
-  under traffic with snapshot readback). The rate change test
-  (``b2b_l2_rate``) and use case 1 (``b2b_uc1``) are written but have never
-  reached DATA, so their checks after the startup have not run.
+- The rate change test (``b2b_l2_rate``) and use cases 1 and 4
+  (``b2b_uc1``, ``b2b_uc4``) are written but have never reached DATA, so
+  their checks after the startup have not run. Use case 4 reads only the
+  first 16 echo taps of each phase of the snapshot, and it does not check
+  the beats of the pair that changes, whose far end is not in the model.
 - Use case 1 runs 2,000 DATA symbols in CI. The required 40,000 symbols
   (``+FULL``) would take about 10 minutes of one core on their own, beyond
   the CI budget. Its MSE has not been measured, because the link does not
   come up, and it runs without NEXT unless ``+NEXT`` is given.
 - A full startup test runs about 12,000 frames, about 3 minutes of one
   core when the machine is idle, and the loss tests nearly twice that once
-  the link comes up. Thirteen such tests, each run twice, add about
-  80 core-minutes to ``make test``.
+  the link comes up. Fourteen such tests, each run twice, add about
+  85 core-minutes to ``make test``.
 
 - The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
   FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below

@@ -476,9 +476,6 @@ Large first postcursor                  Feedback tap b_1 converges to the channe
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Use case 4                              One pair changes rate, swaps its shaping bank or is reset
-                                        while the others carry traffic bit-exact, and a snapshot
-                                        readback gives one symbol's coefficients
 Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
                                         feedback coefficients, the MSE check, the export timeout
 ======================================= ===========================================================
@@ -761,6 +758,16 @@ Test                      What it checks
                           converter counters stay 0 and ``CNT_RX_OVERRUN`` equals the
                           reference's drops. The slicer MSE of every pair is
                           printed beside the float model's.
+``b2b_uc4``               Use case 4. Startup to DATA, then pair 3 changes to
+                          4 bits per symbol at one index (master transmitter, slave
+                          receiver), the master swaps its pair 3 shaper banks, which
+                          hold the same taps, and the slave resets its pair 3.
+                          Meanwhile a snapshot of every set of slave pair 0 is
+                          requested, ``SNAP_IN_FORCE`` must read set two frames
+                          later, and the FFE and DFE windows and the first 16 echo
+                          taps of each phase, read twice 20 frames apart, must
+                          equal the model's held values. Pairs 0 to 2 must stay in
+                          DATA, pairs 0 and 1 bit-exact with the model.
 ========================= =============================================================
 
 Every test also makes the comparisons with the fixed-point model above in
