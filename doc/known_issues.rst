@@ -11,17 +11,10 @@ Features not yet built
 ============================================ ===================================================
 Item                                         Reason and present behaviour
 ============================================ ===================================================
-Equalizer and timing loop                    Built. In the back-to-back startup tests
-                                             ``pll_phase_o`` stays zero where the model's phase
-                                             moves, z differs from the model from the first
-                                             symbol after the equalizer starts, and the filtered
-                                             symbols into the echo canceller stay zero.
-Decision unit at the top level               Built with the trellis decoder inside it. In the
-                                             back-to-back startup tests ``tcs_rx_dec`` gives no
-                                             pulse in any frame. The control unit does not yet
-                                             open the DFE window, take ``RX_DATA_INDEX`` for the
-                                             indexed commit, or load ``RATE.RX_BITS`` on the
-                                             rate-load event.
+Decision unit at the top level               Built with the trellis decoder inside it. The
+                                             control unit does not yet open the DFE window, take
+                                             ``RX_DATA_INDEX`` for the indexed commit, or load
+                                             ``RATE.RX_BITS`` on the rate-load event.
 Sequencer, snapshots and monitors            Built. The back-to-back startup tests drive the
                                              sequencer from IDLE to DFE_EXPORT, and every state
                                              change agrees with the sequencer model. Snapshots
@@ -138,23 +131,19 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
                           model's. Seen: the DFE window and ``MON_PWR_E`` answer
                           with PSLVERR.
 ``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
-``b2b_l1_*``,             pair in DATA with no FAIL. Seen: every state change of
-``b2b_los_*``,            the design agrees with the sequencer model up to
-                          DFE_EXPORT (master frame 8,438, slave 8,467 and 8,468),
-                          but no end finds an export frame, in the design or in
-                          the model, so every pair stays in DFE_EXPORT until the
-                          export timeout. From the first frame the design also
-                          differs from the model: ``pll_phase_o`` stays 0 from
-                          FAR_TRAIN on (slave pair 1, symbol 231: model 65456),
-                          z differs from the first symbol after the equalizer
-                          starts (slave pair 1, symbol 424: 7004, model 6875),
-                          xf_0 and xf_1 stay 0 (slave pair 1, symbol 468: model
-                          5 and 4), and ``tcs_rx_dec`` gives no pulse in any
-                          frame. The L1 and loss tests stop where the startup
-                          does, so their drops, the loss detection, the
-                          reference move, the rate change and use case 1 are
-                          not reached. ``b2b_l2_rate``, ``b2b_uc1`` and
-                          ``b2b_uc4`` fail the same way.
+``b2b_l1_*``,             pair in DATA with no FAIL. Seen: the design agrees with
+``b2b_los_*``,            the model in every compared value (x, dg, residual, z,
+``b2b_l2_rate``,          y, a, e, xf and ``pll_phase_o`` on pairs 0 and 1 of both
+``b2b_uc1``, ``b2b_uc4``  chips, 13,015 symbols each) and in every state change
+                          up to DFE_EXPORT (master frame 8,438, slave 8,467 and
+                          8,468). There no end finds an export frame, in the
+                          design or in the model, so every pair stays in
+                          DFE_EXPORT and the test ends without DATA. The fault is
+                          in the bring-up settings or the model, not the design
+                          (see the weaknesses). The later tests stop where the
+                          startup does, so their drops, the loss detection, the
+                          reference move, the rate change and the use cases are
+                          not reached.
 ========================= ==========================================================
 
 Weaknesses found
