@@ -149,17 +149,20 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
 Weaknesses found
 ----------------
 
-- In the back-to-back startup the model itself does not reach DATA. With
-  the reference tap alone, 32 % of the slave model's 2-PAM decisions in
-  FAR_TRAIN disagree with the master's training symbols (seed 1, best lag
-  33 symbols), and after the equalizer and feedback equalizer start, the
-  agreement falls to about 57 % of symbols. The
-  sampling phase of the channel follows the design's ``pll_phase_o``, which
-  stays 0, not the model's timing loop. No export frame is then found by
-  the model, so the startup tests cannot show the export handshake until the
-  link's 2-PAM decisions are right. The step settings were not varied
-  beyond ``RX_FFE_CTRL.MU_SHIFT`` 10 and 14, which changed nothing before
-  the feedback equalizer's effect set in.
+- In the back-to-back startup the model itself does not reach DATA, and
+  the design follows it exactly. With the reference tap alone, 32 % of the
+  slave model's 2-PAM decisions in FAR_TRAIN disagree with the master's
+  training symbols (seed 1, best lag 33 symbols, measured by a probe that
+  is not kept). After the equalizer and feedback equalizer start, the
+  agreement falls to about 57 % of symbols, while the monitor's slicer MSE
+  stays near -14 dB and reaches -16.5 to -20.5 dB at the end of
+  DUPLEX_TRAIN. No export frame is then found, and the deframer stays in
+  SEARCH for the whole of DFE_EXPORT. The same happens with the timing loop
+  stopped (``+NO_TIMING``), with ``RX_FFE_CTRL.MU_SHIFT`` 10 or 14 and with
+  seed 2 on segments of 1,500, 1,500 and 1,000 symbols. The likely cause is a closed 2-PAM eye at the start of the
+  decision-directed training with the bring-up's reference tap, so the
+  bring-up settings must be worked out on the model alone before the
+  startup tests can pass.
 - The ERLE check of the startup specification compares the monitors
   ``MON_PWR_D`` and ``MON_PWR_R``. In the back-to-back short loop without
   NEXT, the model's monitors give only 6.5 to 6.8 dB after the slave's
