@@ -636,8 +636,8 @@ Register                    Value            Reason
 ``SEQ_EXPORT_TIMEOUT``      12,000
 ``SEQ_ERLE_MIN``            1                The monitors' ratio after 3,000 training
                                              symbols is below 10 (see the known issues)
-``SEQ_MSE_MAX``             0x04000000       -12 dB, above the -14 to -19 dB that the
-                                             model's monitor shows after DUPLEX_TRAIN
+``SEQ_MSE_MAX``             0x04000000       -12 dB, above the -14 to -21 dB that the
+                                             model's monitor showed after DUPLEX_TRAIN
 ``SEQ_LOS_COUNT``           64
 =========================== ================ =============================================
 
