@@ -97,5 +97,9 @@ Weaknesses found
   (``make mutant-proofs``). The echo canceller's miter failed the same check,
   run by hand, but its planted fault is not recorded, so that check cannot be
   repeated.
+- The proofs of m013 and m017 need about 460 s of processor time each. On a
+  machine shared with other jobs, one run of ``make mutants`` stopped both at
+  the runner's limit of 900 s of wall-clock time, and both passed when run
+  again alone with the same scripts, in 33 minutes.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
