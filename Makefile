@@ -132,8 +132,8 @@ coverage: $(addprefix coverage-,$(BENCHES))
 	@verilator_coverage $(COVERAGE)/merged.dat > $(COVERAGE)/report.txt 2>&1 \
 	  || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL verilator_coverage could not read the merged data"; exit 1; }
 	@for type in $(COVERAGE_TYPES); do \
-	  grep -E "^ *$$type *:" $(COVERAGE)/report.txt \
-	    || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL no $$type summary in the report"; exit 1; }; \
+	  grep -E "^ *$$type *: .*\([0-9]+/[1-9][0-9]*\)" $(COVERAGE)/report.txt \
+	    || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL no $$type figure with points in the report"; exit 1; }; \
 	done | tee $(COVERAGE)/summary.txt
 
 coverage-%:
