@@ -54,11 +54,18 @@ full design                        slack (synthesis           wire loads estimat
                                                               gating. The frame timer's slot
                                                               still fans out to all pairs from
                                                               one flop.
-Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
+Line and branch coverage in CI     97.8 % line and 98.5 %     Measured by ``make coverage``, which
                                    branch                     is not yet in CI because not every
                                                               unit runs at the top level. The test
-                                                              plan's cover points are not yet
-                                                              written.
+                                                              plan's cover points will be written
+                                                              as covergroups once every unit runs
+                                                              at the top level. In the last run
+                                                              ``tx_long_jitter`` ran past its
+                                                              600 s limit on a busy machine, so
+                                                              the target failed. The figure
+                                                              includes that test, run again by
+                                                              hand with the same image and a
+                                                              limit of 3600 s.
 ================================== ========================= ===================================
 
 Weaknesses found

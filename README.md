@@ -79,11 +79,20 @@ It runs `lint` (Verilator and slang on the full and the one-pair build),
 testbench, once as listed and once from a random start state), `elab`
 (synthesis lint: no latches, loops, undriven or multiply driven nets),
 `formal` (SymbiYosys proofs) and `mutants` (deliberate one-line faults in
-copies of the RTL). `make synth` synthesizes the full design and
-`make coverage` measures line and branch coverage. `make loops` regenerates
-the test loop tables in `dv/tests/cases` and needs Python with NumPy and
-SciPy. The tools that run each
-step, and their versions, are given in `tools/README.rst`.
+copies of the RTL). `make synth` synthesizes the full design. `make loops`
+regenerates the test loop tables in `dv/tests/cases` and needs Python with
+NumPy and SciPy. The tools that run each step, and their versions, are given
+in `tools/README.rst`.
+
+`make coverage` runs every test in Verilator and measures line and branch
+coverage of the RTL. It fails when a run fails, leaves no coverage data or
+the report lacks a line or branch figure. It is not part of `make ci` yet.
+The equalizer, decision unit and sequencer are not built, so a figure that
+CI enforced would leave them out, and the test plan's cover points are to be
+written as covergroups once every unit runs at the top level. Its run time
+is a second reason: the Verilator build of the top testbench alone took 53
+minutes on a busy shared machine, and under that load `tx_long_jitter` ran
+past the 600 s test limit.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
@@ -98,8 +107,8 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Bit-exact agreement with the C model | every DAC sample, residual, echo estimate, delta and pass count compared | exact | `make test` |
 | Tests (33 top-level and 23 unit test lines, each run twice) | 112 passed, 0 failed | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold) | 4 proved, unbounded | all proved | `make formal` |
-| Mutants (22 of 30 rows drawn so far) | 18 killed, 3 proved equivalent, 1 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, all testbenches | 97.3 % line, 98.2 % branch (points as Verilator counts them) | 90 % | `make coverage` |
+| Mutants (22 of 30 rows drawn so far) | 18 killed, 4 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, all testbenches | 97.8 % line (831 of 850), 98.5 % branch (869 of 882), points as Verilator counts them | 90 % | `make coverage`, with `tx_long_jitter` completed by hand past its time limit |
 | Cells, area, SRAM macros (full design) | 617,773 cells, 14.40 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 86,851 cells, 2.57 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -2.17 ns (missed) | 0 ns or more | `make synth` |
