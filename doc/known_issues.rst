@@ -100,8 +100,10 @@ Weaknesses found
 - The miters of the mutant proofs are shown to fail on a planted fault that
   changes the function. The receiver front end's miter (m021 and m022)
   refutes the echo estimate added in place of subtracted, with a
-  counterexample at step 49 that the step control's outputs show, in 502 s
-  (``make mutant-proofs``). The echo canceller's miter failed the same check,
+  counterexample at step 49 that the step control's outputs show. That run
+  used the proof script by hand and took 502 s. Through ``make
+  mutant-proofs`` on a busier machine the same check reached the runner's
+  900 s limit and counted as failed. The echo canceller's miter failed the same check,
   run by hand, but its planted fault is not recorded, so that check cannot be
   repeated.
 - The proofs of m013 and m017 need about 460 s of processor time each. On a

@@ -564,7 +564,8 @@ the function, to the unit of one miter, and counts it only when the proof
 ends with a counterexample. The receiver front end's miter (m021, m022)
 refutes the echo estimate added in place of subtracted. Its counterexample
 at step 49 shows the step control's outputs apart while the compared port
-fields agree, so the comparison through the step control is live. abc pdr
-took 502 s of wall-clock time and 193 s of processor time on a loaded
-machine. The echo canceller's miter failed the same check when it was run
+fields agree, so the comparison through the step control is live. Run by
+hand with the same script, abc pdr took 502 s of wall-clock time and 193 s
+of processor time on a loaded machine. Under a heavier load the runner
+stopped the same check at its 900 s limit and counted it as failed. The echo canceller's miter failed the same check when it was run
 by hand, but that planted fault is not recorded.
