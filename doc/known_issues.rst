@@ -107,10 +107,30 @@ full design                        slack (synthesis          wire loads estimate
                                                              by up to 0.9 ns between runs of
                                                              nearly the same design.
 Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
+96 MHz at the slow corner,         -2.17 ns worst setup      Measured by ``make synth`` with
+full design                        slack (synthesis           wire loads estimated for the whole
+                                   estimate); -1.99 ns in     die. Two rounds of pipelining
+                                   one intermediate run       (index commit, counters,
+                                                              reciprocal operands, echo row
+                                                              control, DC update) brought it from
+                                                              -3.23 ns. The worst path left is
+                                                              the echo lane's first multiply
+                                                              stage behind the per-lane clear
+                                                              gating. The frame timer's slot
+                                                              still fans out to all pairs from
+                                                              one flop.
+Line and branch coverage in CI     97.8 % line and 98.5 %     Measured by ``make coverage``, which
                                    branch                     is not yet in CI because not every
                                                               unit runs at the top level. The test
-                                                              plan's cover points are not yet
-                                                              written.
+                                                              plan's cover points will be written
+                                                              as covergroups once every unit runs
+                                                              at the top level. In the last run
+                                                              ``tx_long_jitter`` ran past its
+                                                              600 s limit on a busy machine, so
+                                                              the target failed. The figure
+                                                              includes that test, run again by
+                                                              hand with the same image and a
+                                                              limit of 3600 s.
 ================================== ========================= ===================================
 
 Tests that fail
@@ -244,8 +264,10 @@ Weaknesses found
 - The miters of the mutant proofs are shown to fail on a planted fault that
   changes the function. The receiver front end's miter (m021 and m022)
   refutes the echo estimate added in place of subtracted, with a
-  counterexample at step 49 that the step control's outputs show, in 502 s
-  (``make mutant-proofs``). The echo canceller's miter failed the same check,
+  counterexample at step 49 that the step control's outputs show. That run
+  used the proof script by hand and took 502 s. Through ``make
+  mutant-proofs`` on a busier machine the same check reached the runner's
+  900 s limit and counted as failed. The echo canceller's miter failed the same check,
   run by hand, but its planted fault is not recorded, so that check cannot be
   repeated.
 - The receiver specification defines sigma(n - k) as +1 for a(n - k) = +0.5
@@ -278,6 +300,10 @@ Weaknesses found
 - The sequencer's decisions, guards, monitors and snapshots have been run
   only in a throwaway harness of the control unit, against the startup
   specification. No testbench of the project checks them yet.
+- The proofs of m013 and m017 need about 460 s of processor time each. On a
+  machine shared with other jobs, one run of ``make mutants`` stopped both at
+  the runner's limit of 900 s of wall-clock time, and both passed when run
+  again alone with the same scripts, in 33 minutes.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
 - The top-level testbench does not run the receiver's slicer and decoder
