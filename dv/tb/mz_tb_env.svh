@@ -5,6 +5,7 @@ localparam int unsigned DAC_WRITE_LAST_SLOT = 31;
 localparam int unsigned BEAT_LAST_SLOT = 31;
 localparam int unsigned ADC_DRAIN1_SLOT = 8;
 localparam int unsigned ADC_DRAIN0_SLOT = 20;
+localparam int unsigned SATURATION_LOAD_SLOT = 4;
 
 class mz_tb_env;
   virtual mz_tb_if vif;
@@ -13,7 +14,6 @@ class mz_tb_env;
   mz_tb_payload payload;
   mz_tb_pair_ref pairs[TB_PAIRS];
   mz_tb_regs regs;
-  // Slave reference checks, made by the tests that need them
   mz_tb_timing_ref timing;
 
   // Cycle in progress and its place in the frame
@@ -40,7 +40,8 @@ class mz_tb_env;
     strobes = new(vif);
     payload = new(vif);
     for (int p = 0; p < TB_PAIRS; p++) pairs[p] = new(p);
-    regs = new(pairs);
+    regs   = new(pairs);
+    timing = new(pairs, regs);
   endfunction
 
   // Inputs at the falling edge
@@ -133,7 +134,7 @@ class mz_tb_env;
         pairs[p].tx.role = 0;
       end
       regs.reset();
-      if (timing != null) timing.reset();
+      timing.reset();
       apb.abort();
       payload.reset();
     end
@@ -225,35 +226,20 @@ class mz_tb_env;
     return !pr.in_reset && pr.data_next && slot <= BEAT_LAST_SLOT && !pr.beat_taken;
   endfunction
 
-  // irq_o follows the registers one cycle later; allow the event pipeline a few cycles
+  // irq_o follows IRQ_SUMMARY one cycle later
   function void check_irq();
-    bit value[LAG];
-    for (int l = 1; l < LAG; l++) begin
-      value[l] = 0;
-      for (int p = 0; p < TB_PAIRS; p++) value[l] |= pairs[p].hist_req[l];
-    end
-    for (int l = 2; l < LAG; l++) if (value[l] != value[1]) return;
+    bit expected = 0;
+    for (int p = 0; p < TB_PAIRS; p++) expected |= pairs[p].req_prev;
     irq_checks++;
-    if (vif.irq_o !== value[1]) begin
+    if (vif.irq_o !== expected) begin
       tb_error($sformatf(
-               "irq_o %b, expected %b (frame %0d slot %0d)", vif.irq_o, value[1], frame, slot));
+               "irq_o %b, expected %b (frame %0d slot %0d)", vif.irq_o, expected, frame, slot));
     end
   endfunction
 
   function void check_chip_outputs();
-    if (timing != null) begin
-      timing.frame0_cycle = frame0_cycle;
-      timing.cycle(cycle, frame, slot, vif.pll_ref_pair_o, vif.pll_ref_hold_o);
-    end
-    if (regs.ref_status_on || !regs.chip_status_known()) return;
-    if (vif.pll_ref_hold_o !== 1'b0 || vif.pll_ref_pair_o !== regs.ref_pair) begin
-      tb_error($sformatf(
-               "master chip: pll_ref_hold_o %b pll_ref_pair_o %0d, expected 0 and %0d",
-               vif.pll_ref_hold_o,
-               vif.pll_ref_pair_o,
-               regs.ref_pair
-               ));
-    end
+    timing.frame0_cycle = frame0_cycle;
+    timing.cycle(cycle, frame, slot, vif.pll_ref_pair_o, vif.pll_ref_hold_o);
   endfunction
 
   // Read of a held FFE or DFE set, from its first access cycle on
@@ -345,6 +331,10 @@ class mz_tb_env;
                      pr.snap_force && pr.snap_sets[SNAP_EC]);
     pr.d1 = 0;
     pr.d0 = 0;
+    if (pr.rx.last_saturations != 0) begin
+      pr.saturation_pend  = 1;
+      pr.saturation_frame = frame + 1;
+    end
   endfunction
 
   function void datapath_cycle(int p);
@@ -375,9 +365,21 @@ class mz_tb_env;
       pr.beat = int'(vif.tx_payload_data_i[p]);
       pr.beats++;
     end
+    // Flag and count one cycle after the underrun
     if (slot == BEAT_LAST_SLOT && pr.data_next && !pr.beat_taken) begin
-      pr.raise(IRQ_TX_UNDERRUN, CNT_TX_UNDERRUN);
+      pr.underrun_pend = 1;
+      pr.underrun_edge = 1;
       pr.underruns++;
+    end
+    if (slot == BEAT_LAST_SLOT + 1 && pr.underrun_pend) begin
+      pr.raise(IRQ_TX_UNDERRUN, CNT_TX_UNDERRUN);
+      pr.underrun_pend = 0;
+    end
+
+    // Saturation counts of the last pass
+    if (slot == SATURATION_LOAD_SLOT && pr.saturation_pend && frame == pr.saturation_frame) begin
+      pr.raise_flag(IRQ_SATURATION);
+      pr.saturation_pend = 0;
     end
 
     // ADC FIFO
@@ -398,7 +400,6 @@ class mz_tb_env;
     // The role changes after every symbol formed under the old one
     if (regs.role_stage != regs.role_act) begin
       regs.role_act = regs.role_stage;
-      regs.role_change_frame = frame + 1;
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_model_set_role(p, int'(regs.role_act));
         pairs[p].tx.role = int'(regs.role_act);
@@ -555,7 +556,16 @@ class mz_tb_env;
     pr.last_marker_pos = mz_model_marker_pos(p);
     pr.last_export_pos = mz_model_export_pos(p);
     pr.last_data_index = mz_model_tx_data_index(p);
-    pr.dac_sym = dac;
+    if (!fresh && tx_data != 0 && pr.last_data_index != pr.tx_index) begin
+      tb_error($sformatf(
+               "testbench: pair %0d symbol %0d has model index %0d, TX_DATA_INDEX gave %0d",
+               p,
+               frame + 1,
+               pr.last_data_index,
+               pr.tx_index
+               ));
+    end
+    pr.dac_sym   = dac;
     pr.dac_valid = 1;
     pr.rx.expect_symbol(frame + 1, x, kind != KIND_ZERO);
 
@@ -578,14 +588,16 @@ class mz_tb_env;
     if (pr.in_reset) begin
       pr.data_next = 0;
       pr.bits_next = 0;
+      pr.tx_index  = 0;
       return;
     end
     data = pr.state_act == ST_DATA ||
         (pr.state_act == ST_SWITCHOVER && pr.state_prev == ST_SWITCHOVER &&
          (pr.last_kind == KIND_DATA ||
           (pr.last_kind == KIND_MARKER && pr.last_marker_pos == MARKER_LAST)));
+    index = pr.last_kind == KIND_DATA ? pr.last_data_index + 1 : 0;
+    pr.tx_index = data ? index : 0;
     if (data && pr.cai_tx_pend) begin
-      index = pr.last_kind == KIND_DATA ? pr.last_data_index + 1 : 0;
       if (32'(index) == pr.cai_index) begin
         pr.tx_act = pr.cai_tx_bits;
         pr.cai_tx_pend = 0;

@@ -1,7 +1,5 @@
 // Reference state of one pair
 
-localparam int unsigned LAG = 4;
-
 class mz_tb_pair_ref;
   int pair;
 
@@ -40,6 +38,15 @@ class mz_tb_pair_ref;
   bit [IRQ_W-1:0] irq_status;
   bit [IRQ_W-1:0] irq_enable;
   int unsigned cnt[COUNTERS];
+  bit [COUNTERS-1:0] cnt_open;
+
+  // Events and clears of the cycle in progress
+  bit [IRQ_W-1:0] raised_now;
+  bit clear_now;
+  bit underrun_pend;
+  bit underrun_edge;
+  bit saturation_pend;
+  longint unsigned saturation_frame;
 
   // Coefficient banks
   int shp[2][SHP_WORDS];
@@ -60,6 +67,7 @@ class mz_tb_pair_ref;
   int last_marker_pos;
   int last_export_pos;
   int last_data_index;
+  int tx_index;
 
   // Converters
   mz_tb_dac_fifo dac;
@@ -127,12 +135,15 @@ class mz_tb_pair_ref;
   bit ffe_known;
   bit dfe_known;
 
-  // Event-driven fields of the last LAG cycles, index 0 is now
-  int unsigned hist_cnt[LAG][COUNTERS];
-  bit [IRQ_W-1:0] hist_irq[LAG];
-  bit hist_req[LAG];
-  bit hist_dac_started[LAG];
-  bit hist_adc_started[LAG];
+  // Register values seen in the next cycle, and the request of the cycle before
+  bit req_now;
+  bit req_prev;
+  bit dac_started_view;
+  bit adc_started_view;
+  int tx_index_view;
+  bit tx_index_open;
+  bit reset_written;
+  bit reset_in_last_slot;
 
   // Phase 0 of the shaper passes x(n) through unscaled
   bit boundary_identity;
@@ -280,6 +291,13 @@ class mz_tb_pair_ref;
     bank = 0;
     irq_status = '0;
     foreach (cnt[i]) cnt[i] = 0;
+    cnt_open = '0;
+    raised_now = '0;
+    clear_now = 0;
+    underrun_pend = 0;
+    underrun_edge = 0;
+    saturation_pend = 0;
+    reset_written = 0;
     foreach (shp[b, j]) shp[b][j] = 0;
     foreach (pre_stage[k]) begin
       pre_stage[k] = 0;
@@ -294,6 +312,7 @@ class mz_tb_pair_ref;
     last_marker_pos = -1;
     last_export_pos = -1;
     last_data_index = -1;
+    tx_index = 0;
     dac.reset();
     adc.reset();
     d1 = 0;
@@ -322,7 +341,7 @@ class mz_tb_pair_ref;
   endfunction
 
   // Pair reset from the cycle after the write
-  function void pair_reset(longint unsigned frame);
+  function void pair_reset(longint unsigned frame, int slot);
     dac_hold = 1;
     dac_hold_value = dac.port;
     datapath_reset();
@@ -332,30 +351,55 @@ class mz_tb_pair_ref;
     rate_known = 0;
     mz_model_pair_reset(pair);
     rx.reset(frame + 2);
+    reset_written = 1;
+    reset_in_last_slot = slot == TB_SLOTS - 1;
   endfunction
 
+  // Event at the edge that ends this cycle; a clear by write at the same edge loses
   function void raise(int irq_bit, counter_e counter);
+    raise_flag(irq_bit);
+    if (!clear_now) cnt[counter]++;
+  endfunction
+
+  function void raise_flag(int irq_bit);
     irq_status[irq_bit] = 1;
-    cnt[counter]++;
+    raised_now[irq_bit] = 1;
+  endfunction
+
+  // Write of one to IRQ_STATUS
+  function void clear_flags(bit [IRQ_W-1:0] bits);
+    irq_status &= ~(bits & ~raised_now);
+  endfunction
+
+  function void clear_counters();
+    foreach (cnt[i]) cnt[i] = 0;
+    cnt_open  = '0;
+    clear_now = 1;
+    // A clear between the underrun's event and its count leaves that count open
+    if (underrun_edge) cnt_open[CNT_TX_UNDERRUN] = 1;
   endfunction
 
   function bit request();
     return (irq_status & irq_enable) != '0;
   endfunction
 
+  // End of a cycle: register values of the next one
   function void push_history();
-    for (int l = LAG - 1; l > 0; l--) begin
-      hist_cnt[l] = hist_cnt[l-1];
-      hist_irq[l] = hist_irq[l-1];
-      hist_req[l] = hist_req[l-1];
-      hist_dac_started[l] = hist_dac_started[l-1];
-      hist_adc_started[l] = hist_adc_started[l-1];
+    req_prev = req_now;
+    req_now = request();
+    tx_index_open = 0;
+    if (reset_written) begin
+      // Start flags and index keep their value for one cycle after the reset write
+      reset_written = 0;
+      tx_index_open = reset_in_last_slot;
+    end else begin
+      dac_started_view = dac.started;
+      adc_started_view = adc.started;
+      tx_index_view = tx_index;
     end
-    hist_cnt[0] = cnt;
-    hist_irq[0] = irq_status;
-    hist_req[0] = request();
-    hist_dac_started[0] = dac.started;
-    hist_adc_started[0] = adc.started;
+    raised_now = '0;
+    clear_now  = 0;
+    if (!underrun_pend) underrun_edge = 0;
   endfunction
 
   // Whether the export bank is being sent, and whether that is certain

@@ -14,12 +14,8 @@ class mz_tb_regs;
   bit role_act;
   logic [1:0] ref_pair;
   bit ref_auto;
-  longint unsigned ref_change_frame;
-  longint unsigned role_change_frame;
 
-  // Slave chip's reference outputs, from the timing reference when it runs
-  bit ref_status_on;
-  bit ref_status_hold_known;
+  // Reference outputs expected in this cycle, which CHIP_STATUS returns
   logic [1:0] ref_in_use;
   bit ref_hold;
 
@@ -60,9 +56,8 @@ class mz_tb_regs;
     role_act = 0;
     ref_pair = '0;
     ref_auto = 1;
-    ref_change_frame = 0;
-    role_change_frame = 0;
-    ref_status_on = 0;
+    ref_in_use = '0;
+    ref_hold = 0;
     effect_valid = 0;
     seq_reads.delete();
   endfunction
@@ -73,14 +68,8 @@ class mz_tb_regs;
     return int'((offset - base) / 4);
   endfunction
 
-  // The reference outputs are checked on a master chip once role and pair have settled
-  function bit chip_status_known();
-    return !role_act && !role_stage && frame >= ref_change_frame + 2 &&
-        frame >= role_change_frame + 1;
-  endfunction
-
-  // Expected read data of a pair register at a lag of some cycles
-  function logic [31:0] pair_read(int p, int unsigned offset, int lag, output logic [31:0] mask,
+  // Expected read data of a pair register in this cycle
+  function logic [31:0] pair_read(int p, int unsigned offset, output logic [31:0] mask,
                                   output bit known);
     mz_tb_pair_ref pr = pairs[p];
     logic [31:0] value = '0;
@@ -114,8 +103,8 @@ class mz_tb_regs;
         value[STATUS_SHP_BANK] = pr.in_reset ? 1'b0 : 1'(pr.bank);
         value[STATUS_IN_RESET] = pr.in_reset;
         value[STATUS_SNAP_IN_FORCE] = pr.snap_force;
-        value[STATUS_DAC_STARTED] = pr.hist_dac_started[lag];
-        value[STATUS_ADC_STARTED] = pr.hist_adc_started[lag];
+        value[STATUS_DAC_STARTED] = pr.dac_started_view;
+        value[STATUS_ADC_STARTED] = pr.adc_started_view;
         if (pr.adc.start_ambiguous) mask[STATUS_ADC_STARTED] = 0;
         value[STATUS_TX_DATA] = pr.state_act == ST_DATA;
         if (pr.in_reset || pr.state_act != pr.state_prev || pr.state_prev != pr.state_prev2 ||
@@ -123,9 +112,12 @@ class mz_tb_regs;
           mask[STATUS_TX_DATA] = 0;
         end
       end
-      REG_IRQ_STATUS: value = 32'(pr.hist_irq[lag]);
+      REG_IRQ_STATUS: value = 32'(pr.irq_status);
       REG_IRQ_ENABLE: value = 32'(pr.irq_enable);
-      REG_TX_DATA_INDEX: known = 0;
+      REG_TX_DATA_INDEX: begin
+        value = 32'(pr.tx_index_view);
+        known = !pr.tx_index_open;
+      end
       REG_RX_DATA_INDEX: begin
         if (pr.in_reset || !pr.rx_data_rec.exists(
                 frame
@@ -137,7 +129,7 @@ class mz_tb_regs;
           value = 32'(frame - pr.rx_data_frame) + 32'(slot > RX_INDEX_SLOT);
         end
       end
-      REG_CNT_SIGNAL_LOST: value = pr.hist_cnt[lag][CNT_SIGNAL_LOST];
+      REG_CNT_SIGNAL_LOST: value = pr.cnt[CNT_SIGNAL_LOST];
       REG_CNT_EXPORT_GOOD, REG_CNT_EXPORT_BAD: known = !pr.export_seen;
       REG_EXPORT_STATUS: begin
         known = !pr.export_seen;
@@ -148,15 +140,18 @@ class mz_tb_regs;
             (pr.timing_clear_rec.exists(frame) && pr.timing_clear_rec.exists(frame - 1) &&
              pr.timing_clear_rec[frame] && pr.timing_clear_rec[frame-1]);
       end
-      REG_CNT_TX_UNDERRUN: value = pr.hist_cnt[lag][CNT_TX_UNDERRUN];
-      REG_CNT_RX_OVERRUN: value = pr.hist_cnt[lag][CNT_RX_OVERRUN];
-      REG_CNT_DAC_UNDER: value = pr.hist_cnt[lag][CNT_DAC_UNDER];
+      REG_CNT_TX_UNDERRUN: begin
+        value = pr.cnt[CNT_TX_UNDERRUN];
+        known = !pr.cnt_open[CNT_TX_UNDERRUN];
+      end
+      REG_CNT_RX_OVERRUN: value = pr.cnt[CNT_RX_OVERRUN];
+      REG_CNT_DAC_UNDER: value = pr.cnt[CNT_DAC_UNDER];
       REG_CNT_ADC_OVER: begin
-        value = pr.hist_cnt[lag][CNT_ADC_OVER];
+        value = pr.cnt[CNT_ADC_OVER];
         if (pr.adc.start_ambiguous) known = 0;
       end
       REG_CNT_ADC_UNDER: begin
-        value = pr.hist_cnt[lag][CNT_ADC_UNDER];
+        value = pr.cnt[CNT_ADC_UNDER];
         if (pr.adc.start_ambiguous) known = 0;
       end
       default: begin
@@ -191,7 +186,7 @@ class mz_tb_regs;
     return value;
   endfunction
 
-  function logic [31:0] global_read(int unsigned offset, int lag, output logic [31:0] mask,
+  function logic [31:0] global_read(int unsigned offset, output logic [31:0] mask,
                                     output bit known);
     logic [31:0] value = '0;
     mask  = '1;
@@ -200,18 +195,10 @@ class mz_tb_regs;
       REG_ID: value = ID_VALUE;
       REG_VERSION: value = VERSION_VALUE;
       REG_CHIP_CTRL: value = {28'h0, ref_auto, ref_pair, role_stage};
-      REG_CHIP_STATUS: begin
-        value = {29'h0, 1'b0, ref_pair};
-        if (ref_status_on) begin
-          value   = {29'h0, ref_hold, ref_in_use};
-          mask[2] = ref_status_hold_known;
-        end else if (!chip_status_known()) begin
-          known = 0;
-        end
-      end
+      REG_CHIP_STATUS: value = {29'h0, ref_hold, ref_in_use};
       REG_FRAME_COUNT: value = 32'(frame);
       REG_IRQ_SUMMARY: begin
-        for (int p = 0; p < TB_PAIRS; p++) value[p] = pairs[p].hist_req[lag];
+        for (int p = 0; p < TB_PAIRS; p++) value[p] = pairs[p].request();
       end
       REG_PAIRS: value = PAIRS_VALUE;
       default: known = 0;
@@ -498,34 +485,28 @@ class mz_tb_regs;
     check_read(addr, rdata);
   endfunction
 
-  // Compare read data with the reference now or up to LAG-1 cycles before
+  // Compare read data with the reference of the read cycle
   function void check_read(logic [15:0] addr, logic [31:0] rdata);
     area_e area;
     int p;
     int unsigned offset;
     logic [31:0] mask;
     logic [31:0] value;
-    logic [31:0] first;
     bit known;
-    bit matched = 0;
 
     void'(decode(addr, area, p, offset));
-    for (int lag = 0; lag < LAG; lag++) begin
-      if (area == AREA_GLOBAL) value = global_read(offset, lag, mask, known);
-      else value = pair_read(p, offset, lag, mask, known);
-      if (!known) begin
-        unchecked++;
-        return;
-      end
-      if (lag == 0) first = value;
-      if ((rdata & mask) === (value & mask)) matched = 1;
+    if (area == AREA_GLOBAL) value = global_read(offset, mask, known);
+    else value = pair_read(p, offset, mask, known);
+    if (!known) begin
+      unchecked++;
+      return;
     end
-    if (!matched) begin
+    if ((rdata & mask) !== (value & mask)) begin
       tb_error($sformatf(
                "APB read 0x%04h: 0x%08h, expected 0x%08h under 0x%08h (frame %0d slot %0d)",
                addr,
                rdata,
-               first & mask,
+               value & mask,
                mask,
                frame,
                slot
@@ -547,9 +528,8 @@ class mz_tb_regs;
     if (area == AREA_GLOBAL) begin
       if (offset == REG_CHIP_CTRL) begin
         role_stage = data[0];
-        if (data[2:1] != ref_pair) ref_change_frame = frame;
-        ref_pair = data[2:1];
-        ref_auto = data[3];
+        ref_pair   = data[2:1];
+        ref_auto   = data[3];
       end
       return;
     end
@@ -564,7 +544,7 @@ class mz_tb_regs;
         pairs[p].rx_stage = int'(data[10:8]);
       end
       REG_COMMIT_INDEX: pairs[p].commit_index = data;
-      REG_IRQ_STATUS: pairs[p].irq_status &= ~data[IRQ_W-1:0];
+      REG_IRQ_STATUS: pairs[p].clear_flags(data[IRQ_W-1:0]);
       REG_IRQ_ENABLE: pairs[p].irq_enable = data[IRQ_W-1:0];
       REG_PAIR_CMD: pair_command(p, data);
       default: begin
@@ -607,7 +587,7 @@ class mz_tb_regs;
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
     if (data[CMD_RESET]) begin
-      pr.pair_reset(frame);
+      pr.pair_reset(frame, slot);
       return;
     end
     if (pr.in_reset && data[CMD_PRE_LOAD:CMD_COMMIT] != '0) begin
@@ -624,7 +604,7 @@ class mz_tb_regs;
     if (data[CMD_SHP_SWAP]) pr.swap_pend = 1;
     if (data[CMD_PRE_LOAD]) pr.preload_pend = 1;
     if (data[CMD_CLEAR_COUNTERS]) begin
-      foreach (pr.cnt[i]) pr.cnt[i] = 0;
+      pr.clear_counters();
       pr.rx.totals_known = 0;
     end
 

@@ -124,6 +124,7 @@ class mz_tb_rx_ref;
   // dg_0 and residual_0 of the last pass, for the monitors
   int last_dg0;
   int last_res0;
+  int last_saturations;
 
   // Register reads and echo window accesses in flight
   mz_tb_reg_read_t reg_reads[$];
@@ -382,8 +383,9 @@ class mz_tb_rx_ref;
     mz_model_rx_symbol(pair, state, d1, d0, int'(adc_started), 0, int'(guard), int'(snap_ec), echo0,
                        echo1, res0, res1, dg0, dg1, delta0, delta1, g, p, products, updates,
                        acc_sat, coef_sat);
-    last_dg0  = dg0;
+    last_dg0 = dg0;
     last_res0 = res0;
+    last_saturations = acc_sat + coef_sat;
     passes++;
     r.p = p;
     r.g = g;

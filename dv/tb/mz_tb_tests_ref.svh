@@ -329,23 +329,28 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
 
   task body();
     longint unsigned from_frame;
+    longint unsigned role_frame;
+    mz_tb_apb_req role_req;
 
     start();
     preferred = urand_range(0, TB_PAIRS - 1);
     for (int p = 0; p < TB_PAIRS; p++) if (p != preferred) others.push_back(p);
     tb_info($sformatf("preferred pair %0d", preferred));
-    env.timing = new(env.pairs, env.regs);
 
     // Preferred pair chosen on the master, then the slave role while every pair is in IDLE
     for (int p = 0; p < TB_PAIRS; p++) load_random(p);
     write_ok(REG_CHIP_CTRL, chip_ctrl(0, 1));
     frames(3);
     status_at(env.cycle + 3, 0, preferred, "master");
-    write_ok(REG_CHIP_CTRL, chip_ctrl(1, 1));
+    env.timing.mark();
+    role_req = make_req(1, REG_CHIP_CTRL, chip_ctrl(1, 1), 4'hF, -1);
+    xfer(role_req);
+    check(!role_req.err, "CHIP_CTRL write failed");
+    role_frame = env.frame_of(role_req.done_cycle) + 1;
     frames(2);
     check(env.regs.role_act == 1, "testbench: role not changed to slave");
-    tb_info($sformatf(
-            "slave with every pair in IDLE: pll_ref_hold_o %b, not checked", vif.pll_ref_hold_o));
+    expect_edges("slave with every pair in IDLE", {start_of(role_frame) + 1}, no_edges, no_pairs);
+    status_at(env.cycle + 3, 1, preferred, "slave with every pair in IDLE");
 
     // Every pair in DATA, the preferred pair first
     commit_state(preferred, ST_DATA, from_frame);
@@ -353,7 +358,6 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     foreach (others[i]) commit_state(others[i], ST_DATA, from_frame);
     frames_until(from_frame + 30);
     status_at(env.cycle + 3, 0, preferred, "every pair in DATA");
-    check(env.timing.hold_known, "hold never became known after the role change");
     env.timing.mark();
     mark_traffic();
 

@@ -237,15 +237,12 @@ class mz_tb_apb_regs extends mz_tb_test;
 
     // Indexed commit of the transmit rate
     tb_info("commit at index");
-    read_ok(pair_addr(1, REG_TX_DATA_INDEX), data);
-    check(
-        int'(data) >= env.pairs[1].last_data_index - 1 &&
-          int'(data) <= env.pairs[1].last_data_index + 2,
-        $sformatf(
-        "TX_DATA_INDEX %0d, the last DATA symbol sent has index %0d",
-        data,
-        env.pairs[1].last_data_index
-        ));
+    // Read the index in every slot, each checked by the register reference
+    for (int target = 0; target < TB_SLOTS; target++) begin
+      read_at_slot(target, pair_addr(1, REG_TX_DATA_INDEX), data, err);
+      check(!err, "TX_DATA_INDEX read failed");
+    end
+    tb_info($sformatf("TX_DATA_INDEX read in every slot, last value %0d", data));
     index = env.pairs[1].last_data_index + 30;
     write_ok(pair_addr(1, REG_COMMIT_INDEX), 32'(index));
     set_rate(1, 3, 5);

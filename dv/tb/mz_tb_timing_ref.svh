@@ -8,14 +8,17 @@ class mz_tb_timing_ref;
   bit slave;
   int in_use;
   bit hold;
-  bit hold_known;
-  bit starting;
   bit lost;
   bit releasing;
   longint unsigned loss_frame;
   longint unsigned release_frame;
   logic [1:0] preferred;
   bit was_in_data[TB_PAIRS];
+  bit was_usable_preferred;
+
+  // ROLE and REF_PAIR as the outputs follow them
+  bit role_seen;
+  logic [1:0] ref_pair_seen;
 
   // Port transitions since the last mark
   logic [1:0] seen_ref;
@@ -31,6 +34,7 @@ class mz_tb_timing_ref;
   longint unsigned hold_bad_since;
   longint unsigned frame0_cycle;
 
+  longint unsigned master_cycles;
   longint unsigned slave_cycles;
   longint unsigned moves;
   longint unsigned returns;
@@ -46,15 +50,14 @@ class mz_tb_timing_ref;
     slave = 0;
     in_use = 0;
     hold = 0;
-    hold_known = 0;
-    starting = 0;
     lost = 0;
     releasing = 0;
+    role_seen = 0;
+    ref_pair_seen = '0;
     seen_ref = '0;
     seen_hold = 1'b0;
     ref_bad = 0;
     hold_bad = 0;
-    regs.ref_status_on = 0;
     mark();
   endfunction
 
@@ -81,7 +84,7 @@ class mz_tb_timing_ref;
     return !pairs[p].in_reset && pairs[p].state_act == ST_DATA;
   endfunction
 
-  // Lowest pair in DATA in the frame that ended at this boundary
+  // Lowest pair in DATA in slot 47 of the frame that ended at this boundary
   function int lowest_in_data();
     for (int p = 0; p < TB_PAIRS; p++) if (was_in_data[p]) return p;
     return -1;
@@ -91,29 +94,31 @@ class mz_tb_timing_ref;
   function void cycle(longint unsigned now, longint unsigned frame, int slot, logic [1:0] ref_port,
                       logic hold_port);
     observe(now, ref_port, hold_port);
-    regs.ref_status_on = 0;
-    if (!regs.role_act) begin
-      slave = 0;
-      return;
-    end
-    if (!slave) begin
-      start_slave(frame);
-    end
-    if (regs.ref_pair != preferred) begin
-      tb_error("testbench: REF_PAIR changed on a slave chip, where its timing is open");
-      preferred = regs.ref_pair;
-    end
-    step(frame, slot);
 
-    slave_cycles++;
-    regs.ref_status_on = 1;
-    regs.ref_status_hold_known = hold_known;
+    // Outputs follow ROLE from slot 1 after the boundary, REF_PAIR two cycles after its write
+    if (!role_seen) begin
+      slave  = 0;
+      in_use = int'(ref_pair_seen);
+      hold   = 0;
+      master_cycles++;
+    end else begin
+      if (!slave) start_slave(frame);
+      if (regs.ref_pair != preferred) begin
+        tb_error("testbench: REF_PAIR changed on a slave chip, where its timing is open");
+        preferred = regs.ref_pair;
+      end
+      step(frame, slot);
+      slave_cycles++;
+    end
+    role_seen = regs.role_act;
+    ref_pair_seen = regs.ref_pair;
+
     regs.ref_in_use = 2'(in_use);
     regs.ref_hold = hold;
     compare("pll_ref_pair_o", ref_port !== 2'(in_use), ref_bad, ref_bad_since, int'(ref_port),
             in_use, now);
-    compare("pll_ref_hold_o", hold_known && hold_port !== hold, hold_bad, hold_bad_since,
-            int'(hold_port), int'(hold), now);
+    compare("pll_ref_hold_o", hold_port !== hold, hold_bad, hold_bad_since, int'(hold_port),
+            int'(hold), now);
   endfunction
 
   // One error for each run of mismatching cycles, and a note where it ends
@@ -121,7 +126,8 @@ class mz_tb_timing_ref;
                         input int seen, input int expected, input longint unsigned now);
     if (wrong && !bad) begin
       tb_error($sformatf(
-               "slave chip: %s %0d, expected %0d, from frame %0d slot %0d (pair %0d in use)",
+               "%s chip: %s %0d, expected %0d, from frame %0d slot %0d (pair %0d in use)",
+               slave ? "slave" : "master",
                port,
                seen,
                expected,
@@ -137,7 +143,8 @@ class mz_tb_timing_ref;
     end
     if (!wrong && bad) begin
       tb_info($sformatf(
-              "slave chip: %s agrees again from frame %0d slot %0d, after %0d cycles",
+              "%s chip: %s agrees again from frame %0d slot %0d, after %0d cycles",
+              slave ? "slave" : "master",
               port,
               frame_of(
                   now
@@ -151,43 +158,37 @@ class mz_tb_timing_ref;
     bad = wrong;
   endfunction
 
-  // The role changed to slave: the preferred pair is in use, hold is open until it is usable
+  // Slave from slot 1 after the boundary: REF_PAIR in use, hold high while it is not usable
   function void start_slave(longint unsigned frame);
     slave = 1;
     preferred = regs.ref_pair;
     in_use = int'(preferred);
-    hold = 1;
-    hold_known = 0;
-    starting = 1;
-    lost = 1;
+    hold = !usable(in_use);
+    lost = hold;
     releasing = 0;
     loss_frame = frame;
+    for (int p = 0; p < TB_PAIRS; p++) was_in_data[p] = in_data(p);
   endfunction
 
   function void step(longint unsigned frame, int slot);
     int target;
 
-    // Frame boundary: release one frame after a move, then move if the pair in use was lost
-    // and some pair was in DATA through the frame that ended
+    // Release one frame after a move, then move if hold was high in the frame that ended
     if (slot == 0) begin
       if (releasing && frame == release_frame) begin
         hold = 0;
         releasing = 0;
       end
       target = lowest_in_data();
-      if (lost && !starting && regs.ref_auto && frame > loss_frame && target >= 0) begin
-        in_use = target;
-        lost = 0;
-        releasing = 1;
-        release_frame = frame + 1;
-        moves++;
-      end
-    end
-    if (starting) begin
-      for (int p = 0; p < TB_PAIRS; p++) begin
-        if (p != int'(preferred) && in_data(p) && !usable(int'(preferred))) begin
-          tb_error($sformatf("testbench: pair %0d in DATA before the preferred pair was usable", p
-                   ));
+      if (lost && regs.ref_auto && frame > loss_frame) begin
+        if (target >= 0) begin
+          in_use = target;
+          lost = 0;
+          releasing = 1;
+          release_frame = frame + 1;
+          moves++;
+        end else if (in_use != int'(preferred) && was_usable_preferred) begin
+          tb_error("testbench: REF_PAIR usable with no pair in DATA after a move, target open");
         end
       end
     end
@@ -202,21 +203,22 @@ class mz_tb_timing_ref;
     end
 
     // Hold rises in the first cycle in which the pair in use is not usable
-    if (!lost && !releasing && !usable(in_use)) begin
+    if (!lost && !usable(in_use)) begin
+      if (releasing)
+        tb_error("testbench: new reference pair lost before the release, outcome open");
       hold = 1;
       lost = 1;
       loss_frame = frame;
       losses++;
     end
 
-    // Hold falls in the first cycle in which the preferred pair is usable again
-    if (lost && in_use == int'(preferred) && usable(in_use)) begin
+    // Hold falls in the first cycle in which the pair in use is usable again
+    if (lost && usable(in_use)) begin
       hold = 0;
-      hold_known = 1;
       lost = 0;
-      starting = 0;
     end
     for (int p = 0; p < TB_PAIRS; p++) was_in_data[p] = in_data(p);
+    was_usable_preferred = usable(int'(preferred));
   endfunction
 
   function void observe(longint unsigned now, logic [1:0] ref_port, logic hold_port);
