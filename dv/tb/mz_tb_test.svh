@@ -177,6 +177,41 @@ virtual class mz_tb_test;
     err  = req.err;
   endtask
 
+  // Read that completes in a given slot of a given frame, with the value expected there
+  task read_expect_at(longint unsigned frame, int target, logic [15:0] addr, logic [31:0] expected,
+                      logic [31:0] mask, string what);
+    mz_tb_apb_req req = make_req(0, addr, '0, 4'h0, 0);
+    longint unsigned at = env.frame0_cycle + frame * TB_SLOTS + longint'(target);
+    if (env.cycle + 2 > at) begin
+      tb_error($sformatf("testbench: %s wanted in frame %0d slot %0d, too late", what, frame, target
+               ));
+    end
+    while (env.cycle + 2 < at) sync();
+    xfer(req);
+    tb_info($sformatf(
+            "%s: 0x%08h in frame %0d slot %0d",
+            what,
+            req.rdata,
+            env.frame_of(
+                req.done_cycle
+            ),
+            env.slot_of(
+                req.done_cycle
+            )
+            ));
+    if (req.done_cycle != at) tb_error($sformatf("testbench: %s completed in another cycle", what));
+    if (req.err || (req.rdata & mask) !== (expected & mask)) begin
+      tb_error($sformatf(
+               "%s: PSLVERR %b data 0x%08h, expected 0x%08h under 0x%08h",
+               what,
+               req.err,
+               req.rdata,
+               expected,
+               mask
+               ));
+    end
+  endtask
+
   // Register helpers
   task pair_cmd(int p, int unsigned bits);
     write_ok(pair_addr(p, REG_PAIR_CMD), 32'(bits));

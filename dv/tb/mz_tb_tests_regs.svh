@@ -219,11 +219,16 @@ class mz_tb_apb_regs extends mz_tb_test;
     set_rate(1, 4, 5);
     read_expect(pair_addr(1, REG_MODE), {24'h0, 4'(ST_DATA), 4'h1});
     read_expect(pair_addr(1, REG_STATUS), 32'(ST_IDLE), 32'h0000_000F);
+    write_ok(pair_addr(1, REG_IRQ_STATUS), 1 << IRQ_STATE_CHANGE);
     write_at_slot(10, pair_addr(1, REG_PAIR_CMD), 1 << CMD_COMMIT, err);
     read_expect(pair_addr(1, REG_PAIR_CMD), 1 << CMD_COMMIT, 1 << CMD_COMMIT);
     read_expect(pair_addr(1, REG_STATUS), 32'(ST_IDLE) | 6 << STATUS_TX_BITS_LSB, 32'h0000_007F);
     write_at_slot(30, pair_addr(1, REG_RATE), {21'h0, 3'd5, 5'h0, 3'd5}, err);
     check(env.slot > 30, "testbench: the RATE write left the frame of the COMMIT");
+    read_expect_at(env.frame, TB_SLOTS - 3, pair_addr(1, REG_IRQ_STATUS), 0, 1 << IRQ_STATE_CHANGE,
+                   "IRQ_STATUS before the state changes");
+    read_expect_at(env.frame + 1, 0, pair_addr(1, REG_IRQ_STATUS), 1 << IRQ_STATE_CHANGE,
+                   1 << IRQ_STATE_CHANGE, "IRQ_STATUS in the first frame of the new state");
     to_slot(2);
     env.apb.max_gap = 3;
     env.apb.long_gap_percent = 5;

@@ -107,5 +107,55 @@ class mz_tb_reset_mid_traffic extends mz_tb_test;
     load_random(q);
     enter_state(q, ST_DATA, urand_range(3, 6));
     frames(200);
+    flags_around_reset(urand_range(0, TB_PAIRS - 1));
+  endtask
+
+  // Index and flags read at the cycles where a pair reset changes them
+  task flags_around_reset(int p);
+    mz_tb_apb_req first;
+    mz_tb_apb_req second;
+    longint unsigned reset_frame;
+    logic [31:0] started = 1 << STATUS_DAC_STARTED | 1 << STATUS_ADC_STARTED;
+    logic [31:0] flags = started | 1 << STATUS_IN_RESET;
+
+    tb_info($sformatf("transmit index and flags of pair %0d around a pair reset", p));
+    first  = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_RESET, 4'hF, 0);
+    second = make_req(0, pair_addr(p, REG_TX_DATA_INDEX), '0, 4'h0, 0);
+    pair_of_xfers(env.frame + 1, urand_range(2, 40), first, second);
+    tb_info($sformatf("TX_DATA_INDEX two cycles after the reset write: %0d", second.rdata));
+    check(second.done_cycle == first.done_cycle + 2 && !second.err && second.rdata === '0,
+          "TX_DATA_INDEX not zero two cycles after the reset write");
+    frames(3);
+    load_random(p);
+    enter_state(p, ST_DATA, urand_range(3, 6));
+    frames(20);
+
+    first  = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_RESET, 4'hF, 0);
+    second = make_req(0, pair_addr(p, REG_STATUS), '0, 4'h0, 0);
+    pair_of_xfers(env.frame + 1, urand_range(2, 40), first, second);
+    reset_frame = env.frame_of(first.done_cycle);
+    tb_info($sformatf("STATUS two cycles after the reset write: 0x%08h", second.rdata));
+    check(
+        second.done_cycle == first.done_cycle + 2 && !second.err &&
+              (second.rdata & flags) === 32'(1 << STATUS_IN_RESET),
+        "STATUS flags two cycles after the reset write");
+    read_expect_at(reset_frame + 1, TB_SLOTS - 3, pair_addr(p, REG_STATUS), 1 << STATUS_IN_RESET,
+                   flags, "STATUS in the last frame of the reset");
+    read_expect_at(reset_frame + 2, 0, pair_addr(p, REG_STATUS), 0, flags,
+                   "STATUS in the first frame out of reset");
+    read_expect_at(reset_frame + 2, DAC_WRITE_LAST_SLOT - 2, pair_addr(p, REG_STATUS), 0, flags,
+                   "STATUS before the DAC FIFO starts");
+    read_expect_at(reset_frame + 2, DAC_WRITE_LAST_SLOT + 1, pair_addr(p, REG_STATUS),
+                   1 << STATUS_DAC_STARTED, 1 << STATUS_DAC_STARTED | 1 << STATUS_IN_RESET,
+                   "STATUS after the DAC FIFO starts");
+
+    // The reference knows the boundary at which the ADC FIFO starts
+    for (longint unsigned f = reset_frame + 2; f < reset_frame + 7; f++) begin
+      read_expect_at(f, TB_SLOTS - 3, pair_addr(p, REG_STATUS), 0, '0, "STATUS before a boundary");
+      read_expect_at(f + 1, 0, pair_addr(p, REG_STATUS), 0, '0, "STATUS after a boundary");
+    end
+    load_random(p);
+    enter_state(p, ST_DATA, urand_range(3, 6));
+    frames(20);
   endtask
 endclass

@@ -408,6 +408,23 @@ class mz_tb_tx_underrun extends mz_tb_test;
     check_counter(2, REG_CNT_TX_UNDERRUN, 1, "CNT_TX_UNDERRUN");
     check_counter(1, REG_CNT_TX_UNDERRUN, 0, "CNT_TX_UNDERRUN");
     check(vif.irq_o === 1'b1, "irq_o low after a new underrun");
+
+    // Flag and count read around slot 33, where both change
+    tb_info("underrun flag and count around slot 33");
+    write_ok(pair_addr(2, REG_IRQ_STATUS), 1 << IRQ_TX_UNDERRUN);
+    symbol = env.frame + 4;
+    for (int i = 0; i < 3; i++) policy.withheld[symbol+3*i][2] = 1;
+    read_expect_at(symbol - 1, 32, pair_addr(2, REG_IRQ_STATUS), 0, 1 << IRQ_TX_UNDERRUN,
+                   "IRQ_STATUS before the flag");
+    read_expect_at(symbol - 1, 35, pair_addr(2, REG_CNT_TX_UNDERRUN), 2, '1,
+                   "CNT_TX_UNDERRUN after the count");
+    write_ok(pair_addr(2, REG_IRQ_STATUS), 1 << IRQ_TX_UNDERRUN);
+    read_expect_at(symbol + 2, 33, pair_addr(2, REG_IRQ_STATUS), 1 << IRQ_TX_UNDERRUN,
+                   1 << IRQ_TX_UNDERRUN, "IRQ_STATUS with the flag");
+    read_expect_at(symbol + 5, 32, pair_addr(2, REG_CNT_TX_UNDERRUN), 3, '1,
+                   "CNT_TX_UNDERRUN before the count");
+    read_expect_at(symbol + 5, 35, pair_addr(2, REG_CNT_TX_UNDERRUN), 4, '1,
+                   "CNT_TX_UNDERRUN after the count");
   endtask
 endclass
 
