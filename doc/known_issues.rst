@@ -101,11 +101,6 @@ Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make
 Weaknesses found
 ----------------
 
-- The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
-  FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
-  and two above the expected index, and checks the PLL reference outputs on a
-  master chip only. The interface specification now gives the exact cycle of
-  each, and the testbench does not check them yet.
 - In the first frame after a run of transmit DATA symbols ends,
   ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
   specification gives zero. It is zero from the next frame on.

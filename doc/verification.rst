@@ -48,8 +48,12 @@ model. The modulo boundary test uses the same code to choose beats.
 
 Every APB access that completes is checked against a register reference:
 PSLVERR for every access, the read data for every register and coefficient
-window that is built, and the effect of every write. Tests add explicit checks
-on top of this for the cases they are about.
+window that is built, and the effect of every write. The counters,
+``IRQ_STATUS``, ``IRQ_SUMMARY``, the ``STATUS`` flags and ``TX_DATA_INDEX``
+must hold their new value from exactly the cycle that the interface
+specification gives, and ``irq_o``, ``pll_ref_pair_o`` and ``pll_ref_hold_o``
+are compared in every cycle of every test, on a master and on a slave chip.
+Tests add explicit checks on top of this for the cases they are about.
 
 The testbench ends each test with ``TEST PASSED: <name>`` or
 ``TEST FAILED: <name> (<n> errors)``. Each mismatch is reported with
@@ -68,39 +72,21 @@ accepts the outcomes listed here and checks everything else exactly.
 ============================================ ===============================================
 Item                                         What the testbench accepts
 ============================================ ===============================================
-Counters, ``IRQ_STATUS``, ``IRQ_SUMMARY``,   The value of the read cycle or of any of the
-``DAC_STARTED``, ``ADC_STARTED``             three cycles before it
-``irq_o``                                    Checked only where the last four cycles of
-                                             ``IRQ_STATUS`` and ``IRQ_ENABLE`` agree
-``pll_ref_pair_o``, ``pll_ref_hold_o``,      Checked on a master chip, one frame after a role
-``CHIP_STATUS``                              change and two frames after a ``REF_PAIR`` change.
-                                             On a slave chip, checked in every cycle of
-                                             ``pll_ref_failover`` by the five rules below,
-                                             and ``CHIP_STATUS`` must equal the outputs in
-                                             the cycle of the read.
-Slave chip, hold rises                       In the first cycle in which the pair in use is
-                                             not usable, which is the cycle after the
-                                             ``PAIR_CMD.RESET`` write completes, or slot 0
-                                             of the first frame in FAIL
-Slave chip, reference moves                  At the boundary that ends the frame of the first
-                                             hold cycle, to the lowest-numbered pair that was
-                                             in DATA through that frame. With no such pair,
-                                             at the boundary that ends the first frame in
-                                             which a pair is in DATA. Hold falls one frame
-                                             after the move.
-Slave chip, hold falls without a move        In the first cycle in which ``REF_PAIR`` is
-                                             usable again
-Slave chip, return to ``REF_PAIR``           From slot 0 of the frame after the first frame
-                                             in which that pair is in DATA, with hold low
-Slave chip, after the change of role         ``pll_ref_pair_o`` is ``REF_PAIR``. Hold is not
-                                             checked until that pair is first usable.
+``CNT_TX_UNDERRUN`` after ``CLEAR_COUNTERS`` Not checked until the next clear or pair reset
+in slot 31 or 32 of a frame with an          when the clear falls between the underrun in
+underrun                                     slot 31 and its count at the edge that ends
+                                             slot 32
+``SIGNAL_LOST``, ``CNT_SIGNAL_LOST``         The loss is taken as declared in slot 47 with
+                                             the move to SILENCE, so both read the new value
+                                             from slot 0 of the first frame in SILENCE
+``TX_DATA_INDEX`` after a ``RESET`` written  Not checked in slot 0 of the next frame, where
+in slot 47                                   the frame rule gives zero and the reset rule
+                                             the old value
 ``STATUS.TX_DATA``                           Checked once the state has been steady for two
                                              frames
 ``STATUS.TX_BITS``, ``STATUS.RX_BITS``       Not checked from a pair reset to the next
                                              ``COMMIT``, nor for three frames after an indexed
                                              commit
-``TX_DATA_INDEX``                            Within one below and two above the index of the
-                                             last DATA symbol sent (checked in ``apb_regs``)
 ``pll_phase_o``                              Checked to be zero in reset and in IDLE only
 DFE and FFE windows                          Checked from a reset until the loop of the
                                              window first runs (the feedback equalizer in
@@ -152,7 +138,10 @@ commit changes the state. Tests avoid the few stimuli whose outcome the
 specification leaves open (a write to the export bank in the frame where export
 starts or ends, a command to a pair in reset), and the reference reports such a
 stimulus as a testbench error. On a slave chip, tests also avoid a change of
-``REF_PAIR`` and a return of ``REF_PAIR`` to DATA while hold is high.
+``REF_PAIR``, a return of ``REF_PAIR`` to DATA while hold is high, a loss of
+the new reference pair before hold is released, and a moved reference lost
+while ``REF_PAIR`` is usable but no pair is in DATA, where the specification
+does not name the target.
 
 Receive side
 ------------
@@ -202,7 +191,7 @@ after the read of its row, and a read must return the model's value.
 
 ``NLMS_P``, ``NLMS_G``, ``EC_PROD_LAST``, ``EC_UPD_LAST``, ``EC_PROD_TOTAL``,
 ``EC_UPD_TOTAL``, ``EC_STATUS``, ``CNT_EC_ACC_SAT`` and ``CNT_EC_COEF_SAT``
-are checked exactly, without the lag that the other counters get. A read in
+are checked exactly as well. A read in
 slot s of frame n must return P(n) from slot 3 on, g(n) from slot 21 on, and
 the values of pass n - 1 from slot 5 on, else those of the frame or pass
 before. The staged step and receiver settings (``NLMS_*``, ``RX_DC``) reach
