@@ -256,8 +256,9 @@ Test                         What it checks                                     
                              before the swap used by it, ``STATUS.SHP_BANK``.
 ``tx_underrun``              Beats withheld at chosen symbols, two in a row, and one    Transmit underrun, ``CNT_TX_UNDERRUN``,
                              offered after its window. Zero bits sent, the counter,     ``IRQ_STATUS``, ``IRQ_SUMMARY``,
-                             ``IRQ_STATUS.TX_UNDERRUN``, ``irq_o``, W1C and             ``irq_o``, W1C, ``CLEAR_COUNTERS``
-                             ``CLEAR_COUNTERS``.
+                             ``IRQ_STATUS.TX_UNDERRUN``, ``irq_o``, W1C and             ``irq_o``, W1C, ``CLEAR_COUNTERS``,
+                             ``CLEAR_COUNTERS``. The flag read in slots 32 and 33 and   cycle of the flag and the count
+                             the count in slots 32 and 35 of underrun frames.
 ``tx_long_jitter``           40,000 DATA symbols on every pair with jittered strobes    DAC FIFO, converter strobe jitter
                              and random payload gaps. Every DAC sample counted and
                              compared, ``CNT_DAC_UNDER`` read as zero every 5,000
@@ -275,7 +276,11 @@ Test                         What it checks                                     
                              the other pairs checked throughout, ``STATUS.IN_RESET``,
                              coefficient accesses refused up to the last cycle of the
                              reset and accepted in the first cycle after it, counters
-                             cleared.
+                             cleared. ``TX_DATA_INDEX`` and ``STATUS`` read two cycles
+                             after a pair reset write, ``IN_RESET`` in slots 45 and 0
+                             at the end of the reset, ``DAC_STARTED`` in slots 29 and
+                             32 of the first frame out of it, and ``ADC_STARTED`` in
+                             slots 45 and 0 around the next five boundaries.
 ``apb_regs``                 Reset values of every register (``STATUS`` in frame 0),    Register map, access types, PSLVERR
                              read-write fields, read-only writes, partial strobes,      rules, commits
                              unaligned and unmapped addresses (read data zero), out-of-
@@ -283,7 +288,9 @@ Test                         What it checks                                     
                              windows with random upper bits, staged readback,
                              ``COMMIT`` with a later write in the same frame,
                              ``COMMIT_AT_INDEX`` under DATA, and ``COMMIT`` cancelling
-                             a pending indexed commit.
+                             a pending indexed commit. ``STATE_CHANGE`` read in slot 45
+                             and slot 0 around a commit, ``TX_DATA_INDEX`` read in
+                             every slot.
 ``dac_underflow_align``      A DAC strobe that comes early and finds the FIFO empty (an DAC FIFO start and underflow rules
                              extra strobe with the next regular one missing): zero for
                              that strobe, the next sample discarded, every later sample
@@ -328,7 +335,8 @@ Test                         What it checks                                     
                              pair. An access right after a pair reset request completes
                              at once with PSLVERR, and reads after the reset return
                              zero.
-``pll_ref_failover``         Slave chip with every pair in manual DATA. The             Reference selection on a slave chip,
+``pll_ref_failover``         Change to a slave chip with every pair in IDLE, where hold Reference selection on a slave chip,
+                             rises in slot 1, then every pair in manual DATA. The
                              ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
                              47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair
                              FAR_TRAIN, reset with ``REF_AUTO`` clear, and reset with
