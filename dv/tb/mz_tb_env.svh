@@ -662,6 +662,11 @@ class mz_tb_env;
             irq_checks,
             global_resets
             ));
+    tb_info($sformatf(
+            "pll_ref_pair_o and pll_ref_hold_o compared in %0d master and %0d slave cycles",
+            timing.master_cycles,
+            timing.slave_cycles
+            ));
     for (int p = 0; p < TB_PAIRS; p++) pairs[p].rx.report();
     if (mz_model_error_count() != 0) begin
       tb_error($sformatf("the model refused %0d calls", mz_model_error_count()));
