@@ -345,7 +345,9 @@ Test                         What it checks                                     
                              FAR_TRAIN (no return) to DATA (return). Both outputs
                              compared in every cycle, ``CHIP_STATUS`` read in each
                              interval, every change of the outputs listed, and the
-                             other pairs' DAC samples counted.
+                             other pairs' DAC samples counted. Then every pair to
+                             IDLE, back to master (hold falls in slot 1) and a new
+                             ``REF_PAIR`` on the master.
 ``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
                              read-only writes and the staged and active copies of every staging, reset values, pair reset
                              sequencer, receiver and monitor register. The FFE

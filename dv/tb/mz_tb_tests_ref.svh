@@ -327,6 +327,38 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     check_traffic("every pair in DATA", {others, preferred}, 30);
   endtask
 
+  // Every pair to IDLE at one boundary, the master role, then a new REF_PAIR
+  task back_to_master();
+    longint unsigned idle_frame;
+    longint unsigned role_frame;
+    longint unsigned target;
+    int all_pairs[$];
+    int next_pair = (preferred + 1 + urand_range(0, TB_PAIRS - 2)) % TB_PAIRS;
+    mz_tb_apb_req req;
+
+    tb_info("every pair to IDLE, then back to the master role");
+    for (int p = 0; p < TB_PAIRS; p++) all_pairs.push_back(p);
+    commit_together(all_pairs, ST_IDLE, idle_frame);
+    frames_until(idle_frame + 3);
+    req = make_req(1, REG_CHIP_CTRL, chip_ctrl(0, 1), 4'hF, -1);
+    xfer(req);
+    check(!req.err, "CHIP_CTRL write failed");
+    role_frame = env.frame_of(req.done_cycle) + 1;
+    frames_until(role_frame + 2);
+    expect_edges("back to master", {start_of(idle_frame), start_of(role_frame) + 1}, no_edges,
+                 no_pairs);
+    status_at(env.cycle + 3, 0, preferred, "back to master");
+
+    // REF_PAIR on a master reaches the output two cycles after its write
+    target = start_of(env.frame + 1) + urand_range(0, TB_SLOTS - 1);
+    req = make_req(1, REG_CHIP_CTRL, {28'h0, 1'b1, 2'(next_pair), 1'b0}, 4'hF, 0);
+    xfer_at_cycle(target, req);
+    check(!req.err, "CHIP_CTRL write failed");
+    frames(2);
+    expect_edges("new REF_PAIR on the master", no_edges, {target + 2}, {next_pair});
+    status_at(env.cycle + 3, 0, next_pair, "new REF_PAIR on the master");
+  endtask
+
   task body();
     longint unsigned from_frame;
     longint unsigned role_frame;
@@ -366,6 +398,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     fail_and_return();
     hold_without_auto();
     hold_without_data();
+    back_to_master();
 
     tb_info($sformatf(
             "timing reference: %0d slave cycles compared, %0d losses, %0d moves, %0d returns",
@@ -374,8 +407,8 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
             env.timing.moves,
             env.timing.returns
             ));
-    check(env.timing.losses == 5 && env.timing.moves == 4 && env.timing.returns == 4, $sformatf(
-          "the reference saw %0d losses, %0d moves and %0d returns, expected 5, 4 and 4",
+    check(env.timing.losses == 6 && env.timing.moves == 4 && env.timing.returns == 4, $sformatf(
+          "the reference saw %0d losses, %0d moves and %0d returns, expected 6, 4 and 4",
           env.timing.losses,
           env.timing.moves,
           env.timing.returns
