@@ -70,7 +70,9 @@ Test                           Reason
 ``ec_erle_long``,
 ``ec_silent_p_zero``,
 ``ec_leak_edges``,
-``ec_counters``, ``ec_window``
+``ec_counters``,
+``ec_window``,
+``ec_erle_short_clipping``
 ============================== ====================================================
 
 Targets not met
