@@ -103,6 +103,15 @@ Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make
 Weaknesses found
 ----------------
 
+- No APB read can complete in the cycle after a write, so the register
+  changes that the interface specification places at *t* + 1 after a write
+  (``IN_RESET``, the cleared flags and counters) are seen only from *t* + 2,
+  where the start flags and ``TX_DATA_INDEX`` also change. The reference
+  outputs and ``irq_o`` are compared in every cycle.
+- No top-level test reaches an echo saturation, so ``IRQ_STATUS.SATURATION``
+  is checked only as zero. The cycles of ``ADC_OVER``, ``ADC_UNDER`` and
+  ``DAC_UNDER`` are checked through ``irq_o`` and reads at random slots, with
+  no read placed at their edges.
 - In the first frame after a run of transmit DATA symbols ends,
   ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
   specification gives zero. It is zero from the next frame on.
