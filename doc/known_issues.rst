@@ -62,6 +62,8 @@ Test                           Reason
                                DATA and the timing reference does not move.
 ``rx_commit_index``            The receive DATA counter and the receive half of
                                ``COMMIT_AT_INDEX`` are not built.
+``tx_data_index``              ``TX_DATA_INDEX`` keeps the length of the run
+                               through the first frame after a DATA run.
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
@@ -114,7 +116,8 @@ Weaknesses found
   no read placed at their edges.
 - In the first frame after a run of transmit DATA symbols ends,
   ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
-  specification gives zero. It is zero from the next frame on.
+  specification gives zero. It is zero from the next frame on
+  (``tx_data_index``).
 - On a slave chip that has moved the reference away from ``REF_PAIR``, a loss
   of the pair in use moves the reference back to ``REF_PAIR`` whenever that
   pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface

@@ -291,6 +291,9 @@ Test                         What it checks                                     
                              a pending indexed commit. ``STATE_CHANGE`` read in slot 45
                              and slot 0 around a commit, ``TX_DATA_INDEX`` read in
                              every slot.
+``tx_data_index``            One pair into manual DATA, to IDLE and back to DATA.       ``TX_DATA_INDEX``
+                             ``TX_DATA_INDEX`` read in the frames before, at the start
+                             and at the end of each run.
 ``dac_underflow_align``      A DAC strobe that comes early and finds the FIFO empty (an DAC FIFO start and underflow rules
                              extra strobe with the next regular one missing): zero for
                              that strobe, the next sample discarded, every later sample

@@ -26,6 +26,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_los_ref_move los_ref_move;
   mz_tb_seq_regs seq_regs;
   mz_tb_rx_commit_index rx_commit_index;
+  mz_tb_tx_data_index tx_data_index;
 
   case (name)
     "tx_pam_all": begin
@@ -137,6 +138,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "seq_regs": begin
       seq_regs = new(env);
       return seq_regs;
+    end
+    "tx_data_index": begin
+      tx_data_index = new(env);
+      return tx_data_index;
     end
     "rx_commit_index": begin
       rx_commit_index = new(env);

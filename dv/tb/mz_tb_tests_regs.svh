@@ -293,3 +293,59 @@ class mz_tb_apb_regs extends mz_tb_test;
     end
   endtask
 endclass
+
+class mz_tb_tx_data_index extends mz_tb_test;
+  function new(mz_tb_env env);
+    super.new("tx_data_index", env);
+    budget = 200 * TB_SLOTS + 100000;
+  endfunction
+
+  // Commit completing in slot 10; gives the first frame of the new state
+  task commit_at(int p, output longint unsigned from_frame);
+    mz_tb_apb_req req = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT, 4'hF, 0);
+    xfer_at_slot(10, req);
+    check(!req.err, "COMMIT failed");
+    from_frame = env.frame_of(req.done_cycle) + 1;
+  endtask
+
+  task index_at(int p, longint unsigned frame, int slot, int unsigned expected, string what);
+    read_expect_at(frame, slot, pair_addr(p, REG_TX_DATA_INDEX), 32'(expected), '1, what);
+  endtask
+
+  task body();
+    int p = urand_range(0, TB_PAIRS - 1);
+    longint unsigned data_frame;
+    longint unsigned idle_frame;
+
+    start();
+    for (int q = 0; q < TB_PAIRS; q++) load_random(q);
+    tb_info($sformatf("transmit DATA index of pair %0d", p));
+
+    // First frames of a run count from zero
+    set_mode(p, ST_DATA);
+    set_rate(p, urand_range(3, 6), urand_range(3, 6));
+    commit_at(p, data_frame);
+    index_at(p, data_frame - 1, TB_SLOTS - 2, 0, "TX_DATA_INDEX before the run");
+    index_at(p, data_frame, 1, 0, "TX_DATA_INDEX in the first DATA frame");
+    index_at(p, data_frame, TB_SLOTS - 1, 0, "TX_DATA_INDEX in slot 47 of the first DATA frame");
+    index_at(p, data_frame + 1, 2, 1, "TX_DATA_INDEX in the second DATA frame");
+    index_at(p, data_frame + 20, urand_range(0, TB_SLOTS - 1), 20,
+             "TX_DATA_INDEX in the 21st DATA frame");
+
+    // Zero from the first frame that forms no DATA symbol
+    set_mode(p, ST_IDLE);
+    commit_at(p, idle_frame);
+    index_at(p, idle_frame - 1, TB_SLOTS - 2, int'(idle_frame - 1 - data_frame),
+             "TX_DATA_INDEX in the last DATA frame");
+    index_at(p, idle_frame, 1, 0, "TX_DATA_INDEX in the first frame after the run");
+    index_at(p, idle_frame, TB_SLOTS - 1, 0, "TX_DATA_INDEX in slot 47 after the run");
+    index_at(p, idle_frame + 1, 2, 0, "TX_DATA_INDEX in the second frame after the run");
+
+    // A new run counts from zero again
+    set_mode(p, ST_DATA);
+    commit_at(p, data_frame);
+    index_at(p, data_frame, 1, 0, "TX_DATA_INDEX in the first frame of the new run");
+    index_at(p, data_frame + 1, 1, 1, "TX_DATA_INDEX in the second frame of the new run");
+    frames(5);
+  endtask
+endclass
