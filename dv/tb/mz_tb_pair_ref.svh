@@ -355,7 +355,8 @@ class mz_tb_pair_ref;
     reset_in_last_slot = slot == TB_SLOTS - 1;
   endfunction
 
-  // Event at the edge that ends this cycle; a clear by write at the same edge loses
+  // Event at the edge that ends this cycle. At that edge the flag wins over a write of one
+  // and CLEAR_COUNTERS wins over the count.
   function void raise(int irq_bit, counter_e counter);
     raise_flag(irq_bit);
     if (!clear_now) cnt[counter]++;

@@ -300,7 +300,7 @@ class mz_tb_tx_data_index extends mz_tb_test;
     budget = 200 * TB_SLOTS + 100000;
   endfunction
 
-  // Commit completing in slot 10; gives the first frame of the new state
+  // Commit completing in slot 10, which returns the first frame of the new state
   task commit_at(int p, output longint unsigned from_frame);
     mz_tb_apb_req req = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT, 4'hF, 0);
     xfer_at_slot(10, req);
