@@ -23,17 +23,25 @@ PARAMS_reduced := NUM_PAIRS=1 LANES=16
 # Testbenches: the top level, and each unit folder under dv/unit with a tb.f.
 # A unit bench dv/unit/U has its top mz_U_tb around mz_U, unless DUT_U names
 # another module, and its tests in dv/unit/U/tests.list.
-BENCHES := top $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f)))
+BENCHES := top b2b $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 FILES_top := $(RTL_F) $(wildcard $(MACRO_F)) rtl/mz_checkers.f dv/tb.f
 TB_TOP_top := mz_tb
 DUT_top := $(TOP)
 DUT_viterbi := mz_tcs_viterbi
 TESTS_top := dv/tests/tests.list
+
+# Two chips back to back through the loop channel
+FILES_b2b := $(RTL_F) $(wildcard $(MACRO_F)) rtl/mz_checkers.f dv/b2b/tb.f
+TB_TOP_b2b := mz_b2b_tb
+DUT_b2b := $(TOP)
+TESTS_b2b := dv/b2b/tests.list
+SOURCES_b2b := dv/b2b/mz_b2b_channel.c dv/b2b/mz_b2b_float.c
 bench_files = $(or $(FILES_$(1)),dv/unit/$(1)/tb.f)
 bench_tests = $(or $(TESTS_$(1)),dv/unit/$(1)/tests.list)
 bench_top = $(or $(TB_TOP_$(1)),mz_$(1)_tb)
 bench_dut = $(or $(DUT_$(1)),mz_$(1))
 bench_env = TB_FILELISTS="$(call bench_files,$(1))" TB_TOP=$(call bench_top,$(1)) \
+  TB_SOURCES="$(TB_SOURCES) $(SOURCES_$(1))" \
   DUT=$(call bench_dut,$(1)) SIM_CACHE=$(BUILD)/test/$(1)/cache
 
 TB_SOURCES := dv/model/mz_model.c
@@ -137,8 +145,9 @@ coverage: $(addprefix coverage-,$(BENCHES))
 	done | tee $(COVERAGE)/summary.txt
 
 coverage-%:
-	@JOBS=$(JOBS) KNOWN_FAILURES=$(KNOWN_FAILURES) dv/mz_coverage.sh $(COVERAGE)/$* \
-	  $(call bench_top,$*) $(call bench_tests,$*) $(call bench_files,$*)
+	@JOBS=$(JOBS) KNOWN_FAILURES=$(KNOWN_FAILURES) TB_SOURCES="$(TB_SOURCES) $(SOURCES_$*)" \
+	  dv/mz_coverage.sh $(COVERAGE)/$* $(call bench_top,$*) $(call bench_tests,$*) \
+	  $(call bench_files,$*)
 
 # Known-answer checks of the C model
 selftest:
@@ -149,7 +158,7 @@ selftest:
 
 # Test loop tables in dv/tests/cases, with the generator's checks
 loops:
-	python3 dv/loops/mz_loops.py
+	python3 dv/loops/mz_loops.py --b2b
 
 # Deliberate one-line faults in copies of the RTL, each run against its test
 mutants:

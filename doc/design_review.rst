@@ -24,25 +24,31 @@ not exist yet.
      - The slicer input is y(n) = z(n) minus the feedback sum, and the error
        e(n) = y(n) minus a(n) drives the equalizer, the feedback equalizer,
        the timing loop and the MSE monitor.
-     - Planned: loop with a large first postcursor, b_1 converges to the
-       channel's value and the MSE monitor matches the model
+     - b2b_postcursor: postcursor loop back to back, b_1 and the MSE
+       monitor against the floating-point model. Fails until the equalizer
+       and decision unit are built.
    * - An adaptive T/2 equalizer rebuilds its target at any sampling phase, so
        the timing detector has no stable point and the phase word drifts.
      - serious
      - The reference tap is fixed and never adapted, the equalizer starts only
        after a programmed count into FAR_TRAIN, and the detector works on
        y(n).
-     - Planned: floating-point run showing the phase settles on every test
-       loop, and bounded phase wander in the long data-mode runs
+     - b2b_data_short, b2b_data_medium and b2b_data_long: phase word
+       wander over 3,000 DATA symbols on each test loop. Fails until the
+       timing loop is built. Planned: floating-point run showing the phase
+       settles on every test loop
    * - Both ends send the same training sequence, offset by less than the
        canceller span, so in DUPLEX_TRAIN the canceller learns and removes the
        far-end signal.
      - serious
      - Master and slave use different polynomials for training and for the
        DATA scrambler.
-     - tx_training_export for each role's training sequence. Planned:
-       back-to-back DUPLEX_TRAIN with loop delays inside the span, ERLE and
-       MSE against the model
+     - tx_training_export for each role's training sequence.
+       b2b_duplex_short, b2b_duplex_medium and b2b_duplex_long: DUPLEX_TRAIN
+       back to back with loop delays inside the span, ERLE against the
+       fixed-point model, MSE against the floating-point model and the
+       slicer power held. Fails until the equalizer and decision unit are
+       built.
    * - Ends on separate references drift apart at ppm rates, the echo seen at
        a moving phase outruns the tracking canceller, and the ADC FIFO margin
        runs out.
@@ -137,8 +143,11 @@ not exist yet.
        ECHO_TRAIN from the residual. The echo canceller and step control
        implement both sources. The equalizer and slicer that feed the
        decision source are not built.
-     - Planned: DUPLEX_TRAIN and DATA runs, bit-exact, with ERLE and MSE
-       against the floating-point model
+     - b2b_duplex_* and b2b_data_*: DUPLEX_TRAIN and DATA back to back,
+       bit-exact against the fixed-point model on two pairs of each chip,
+       ERLE against the fixed-point model and MSE against the
+       floating-point model. Fails until the equalizer and decision unit
+       are built.
    * - Resetting the pair that disciplines a slave chip's PLL took the other
        pairs down.
      - serious
@@ -156,7 +165,7 @@ not exist yet.
        left DATA.
      - serious
      - Fixed in the specification by loss-of-signal detection, which returns
-       the far end to SILENCE. Sequencer not built.
+       the far end to SILENCE. The sequencer implements it.
      - los_ref_move for the loss detection at one end, its return to
        SILENCE and the move of the timing reference. Planned: back-to-back
        pair reset of one end in DATA, both ends back in DATA

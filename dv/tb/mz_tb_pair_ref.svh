@@ -81,8 +81,11 @@ class mz_tb_pair_ref;
   // Transmitter formulas
   mz_tb_tx_ref tx;
 
-  // Receive side: samples drained in this frame and the scoreboard
+  // Receive side: samples drained in this frame and the scoreboards; the
+  // decision side runs only in tests that ask for it
   mz_tb_rx_ref rx;
+  mz_tb_rxd_ref rxd;
+  bit rxd_on;
   int d1;
   int d0;
 
@@ -165,6 +168,7 @@ class mz_tb_pair_ref;
     adc = new();
     tx = new(pair);
     rx = new(pair);
+    rxd = new(pair);
     global_reset();
   endfunction
 
@@ -200,6 +204,8 @@ class mz_tb_pair_ref;
     reset_end_frame = 0;
     seq_first_frame = 1;
     rx.reset(1);
+    rxd.reset(1);
+    if (rxd_on) rxd.enable();
   endfunction
 
   // Staged adaptive registers into the model at a commit
@@ -353,6 +359,7 @@ class mz_tb_pair_ref;
     rx.reset(frame + 2);
     reset_written = 1;
     reset_in_last_slot = slot == TB_SLOTS - 1;
+    rxd.reset(frame + 2);
   endfunction
 
   // Event at the edge that ends this cycle. At that edge the flag wins over a write of one

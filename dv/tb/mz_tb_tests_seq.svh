@@ -473,7 +473,6 @@ class mz_tb_los_ref_move extends mz_tb_seq_test;
     logic [31:0] data;
 
     quiet_start('{0, 1, 2, 3});
-    env.timing = new(env.pairs, env.regs);
     write_ok(REG_CHIP_CTRL, CHIP_CTRL_RESET | 1);
     frames(2);
     for (int p = 0; p < 2; p++) begin

@@ -1,7 +1,10 @@
 // Checker binds
 
 // Bind at file scope, so that the checkers are in place whatever the top
-bind mz_tx mz_tx_checker u_tx_checker (.*);
+bind mz_tx mz_tx_checker u_tx_checker (
+    .*,
+    .pre_stage_q(u_precoder.stage_q)
+);
 bind mz_shp mz_shp_checker u_shp_checker (.*);
 bind mz_dac_fifo mz_dac_fifo_checker u_dac_fifo_checker (.*);
 bind mz_adc_fifo mz_adc_fifo_checker u_adc_fifo_checker (.*);
@@ -13,8 +16,14 @@ bind mz_ram_2p mz_ram_2p_checker #(
 bind mz_ec mz_ec_checker #(.LANES(LANES)) u_ec_checker (.*);
 bind mz_nlms mz_nlms_checker #(.DIV_W(DIV_W)) u_nlms_checker (.*);
 bind mz_rx mz_rx_checker u_rx_checker (.*);
+bind mz_tcs mz_tcs_checker u_tcs_checker (.*);
+bind mz_tcs_dfe mz_tcs_dfe_checker u_dfe_checker (.*);
+bind mz_tcs_rx_fifo mz_tcs_rx_fifo_checker u_rx_fifo_checker (.*);
+bind mz_tcs_viterbi mz_tcs_viterbi_checker u_viterbi_checker (.*);
 bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
-bind mz_pair_regs mz_ctl_checker #(.RX_INDEX_PRESENT(RX_INDEX_PRESENT)) u_ctl_checker (.*);
+bind mz_pair_regs mz_ctl_checker u_ctl_checker (.*);
+bind mz_frame_timer mz_frame_timer_checker #(.COPIES(COPIES)) u_frame_timer_checker (.*);
+bind mz_seq mz_seq_checker u_seq_checker (.*);
 
 // Run the proved schedule, divisor and update properties in simulation too
 bind mz_ec mz_ec_schedule_props u_schedule_props (
@@ -34,8 +43,7 @@ bind mz_ec mz_ec_schedule_props u_schedule_props (
     .row_valid_s4 (row_valid_s4),
     .pass_clear_q (pass_clear_q),
     .pass_update_q(pass_update_q),
-    .delta0_q     (delta0_q),
-    .delta1_q     (delta1_q),
+    .lane_delta   (lane_delta_q[0]),
     .level_en     (level_en),
     .round_en     (round_en),
     .pass_done    (pass_done)

@@ -3,33 +3,35 @@ module mz_tx
   import mz_pkg::*;
   import mz_tx_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  frame_t     frame_i,
-    input  pair_ctl_t  ctl_cfg_i,
-    input  logic       payload_valid_i,
-    input  beat_t      payload_data_i,
-    output logic       payload_ready_o,
-    output bits_t      payload_bits_o,
-    output tx_sym_t    sym_o,
-    output tx_status_t status_o,
-    output logic       underrun_o,
-    output logic       ack_sent_o,
-    input  pre_wr_t    pre_wr_i,
-    input  pre_coef_t [PRE_TAPS-1:0] dfe_export_i,
-    input  coef_req_t  coef_req_i,
-    output coef_rsp_t  coef_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  frame_t                    frame_i,
+    input  pair_ctl_t                 ctl_cfg_i,
+    input  logic                      payload_valid_i,
+    input  beat_t                     payload_data_i,
+    output logic                      payload_ready_o,
+    output bits_t                     payload_bits_o,
+    output tx_sym_t                   sym_o,
+    output tx_status_t                status_o,
+    output logic                      underrun_o,
+    output logic                      ack_sent_o,
+    input  pre_wr_t                   pre_wr_i,
+    input  pre_coef_t  [PRE_TAPS-1:0] dfe_export_i,
+    input  coef_req_t                 coef_req_i,
+    output coef_rsp_t                 coef_rsp_o
 );
 
   logic                         clear;
   logic                         boundary;
-  logic                         map_slot;
+  logic                         map_slot_q;
 
   tx_kind_e                     kind;
   logic                         data_symbol;
   logic                         export_symbol;
   logic                         export_restart;
   logic                         export_open;
+  logic                         export_ack_last;
+  logic                         ack_pending_q;
   logic      [DATA_INDEX_W-1:0] data_index;
 
   beat_t                        beat;
@@ -60,15 +62,18 @@ module mz_tx
   logic                         unused_ctl;
 
   // Leave the receive rate and shaper swap to their own units
-  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req, ctl_cfg_i.export_load,
-                        pre_wr_i, dfe_export_i};
+  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req};
 
-  // Report no acknowledged export frame until the sequencer uses it
-  assign ack_sent_o = 1'b0;
-
-  assign clear    = ctl_cfg_i.in_reset;
+  assign clear = ctl_cfg_i.in_reset;
   assign boundary = frame_i.last;
-  assign map_slot = (frame_i.slot == TX_MAP_SLOT);
+  // Decode the mapping slot one slot ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_slot_q <= 1'b0;
+    end else begin
+      map_slot_q <= (frame_i.slot == TX_MAP_SLOT - slot_t'(1));
+    end
+  end
 
   // Ready, payload bits and status follow ctl_cfg_i.state within the cycle,
   // because the state of a frame is known only from its slot 0. The control
@@ -136,20 +141,21 @@ module mz_tx
 
   // Generate training, export and marker symbols
   mz_tx_training u_training (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear),
-      .boundary_i      (boundary),
-      .map_slot_i      (map_slot),
-      .kind_i          (kind),
-      .export_restart_i(export_restart),
-      .role_i          (ctl_cfg_i.role),
-      .tx_bits_i       (ctl_cfg_i.tx_bits),
-      .export_ack_i    (ctl_cfg_i.export_ack),
-      .export_word_i   (export_word),
-      .export_tap_o    (export_tap),
-      .export_open_o   (export_open),
-      .sym_o           (train_sym)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .boundary_i       (boundary),
+      .map_slot_i       (map_slot_q),
+      .kind_i           (kind),
+      .export_restart_i (export_restart),
+      .role_i           (ctl_cfg_i.role),
+      .tx_bits_i        (ctl_cfg_i.tx_bits),
+      .export_ack_i     (ctl_cfg_i.export_ack),
+      .export_word_i    (export_word),
+      .export_tap_o     (export_tap),
+      .export_open_o    (export_open),
+      .export_ack_last_o(export_ack_last),
+      .sym_o            (train_sym)
   );
 
   // Pick x(n) for the boundary
@@ -169,13 +175,16 @@ module mz_tx
       .clear_i           (clear),
       .frame_i           (frame_i),
       .run_i             (data_symbol),
-      .map_slot_i        (map_slot),
+      .map_slot_i        (map_slot_q),
       .level_i           (level),
       .line_i            (next_sym),
       .head_o            (head_sym),
       .sym_o             (pre_sym),
       .pre_load_req_i    (ctl_cfg_i.pre_load_req),
       .pre_load_pending_o(pre_load_pending),
+      .deframe_we_i      (pre_wr_i.valid),
+      .deframe_tap_i     (pre_wr_i.tap),
+      .deframe_coef_i    (pre_wr_i.coef),
       .stage_we_i        (stage_we),
       .coef_index_i      (req_index),
       .coef_wdata_i      (req_wdata),
@@ -239,16 +248,39 @@ module mz_tx
     end
   end
 
-  // Hold the export bank
+  // Hold the export bank, loaded whole from the feedback equalizer at the
+  // boundary with export_load
+  logic export_load;
+
+  assign export_load = boundary && ctl_cfg_i.export_load;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       export_q <= '{default: '0};
     end else if (clear) begin
       export_q <= '{default: '0};
+    end else if (export_load) begin
+      for (int unsigned tap = 0; tap < PRE_TAPS; tap++) begin
+        export_q[tap] <= dfe_export_i[tap];
+      end
     end else if (export_we) begin
       export_q[req_index] <= req_wdata;
     end
   end
+
+  // Note an acknowledged export frame whose last symbol goes out in the next
+  // frame, and report it at the end of that frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_pending_q <= 1'b0;
+    end else if (clear) begin
+      ack_pending_q <= 1'b0;
+    end else if (boundary) begin
+      ack_pending_q <= export_ack_last;
+    end
+  end
+
+  assign ack_sent_o = ack_pending_q && boundary;
 
   assign export_word = export_q[export_tap];
 
