@@ -88,9 +88,7 @@ failing.
 ``ec_erle_long``,
 ``ec_silent_p_zero``,
 ``ec_leak_edges``,
-``ec_counters``,
-``ec_window``,
-``ec_erle_short_clipping``
+``ec_counters``, ``ec_window``
 ============================== ====================================================
 =======
 Failing tests
