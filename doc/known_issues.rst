@@ -49,6 +49,8 @@ Test                           Reason
                                DATA and the timing reference does not move.
 ``rx_commit_index``            The receive DATA counter and the receive half of
                                ``COMMIT_AT_INDEX`` are not built.
+``tx_data_index``              ``TX_DATA_INDEX`` keeps the length of the run
+                               through the first frame after a DATA run.
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
@@ -226,15 +228,19 @@ Weaknesses found
   core when the machine is idle, and the loss tests nearly twice that once
   the link comes up. Fourteen such tests, each run twice, add about
   85 core-minutes to ``make test``.
-
-- The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
-  FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
-  and two above the expected index, and checks the PLL reference outputs on a
-  master chip only. The interface specification now gives the exact cycle of
-  each, and the testbench does not check them yet.
+- No APB read can complete in the cycle after a write, so the register
+  changes that the interface specification places at *t* + 1 after a write
+  (``IN_RESET``, the cleared flags and counters) are seen only from *t* + 2,
+  where the start flags and ``TX_DATA_INDEX`` also change. The reference
+  outputs and ``irq_o`` are compared in every cycle.
+- No top-level test reaches an echo saturation, so ``IRQ_STATUS.SATURATION``
+  is checked only as zero. The cycles of ``ADC_OVER``, ``ADC_UNDER`` and
+  ``DAC_UNDER`` are checked through ``irq_o`` and reads at random slots, with
+  no read placed at their edges.
 - In the first frame after a run of transmit DATA symbols ends,
   ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
-  specification gives zero. It is zero from the next frame on.
+  specification gives zero. It is zero from the next frame on
+  (``tx_data_index``).
 - On a slave chip that has moved the reference away from ``REF_PAIR``, a loss
   of the pair in use moves the reference back to ``REF_PAIR`` whenever that
   pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface

@@ -219,11 +219,16 @@ class mz_tb_apb_regs extends mz_tb_test;
     set_rate(1, 4, 5);
     read_expect(pair_addr(1, REG_MODE), {24'h0, 4'(ST_DATA), 4'h1});
     read_expect(pair_addr(1, REG_STATUS), 32'(ST_IDLE), 32'h0000_000F);
+    write_ok(pair_addr(1, REG_IRQ_STATUS), 1 << IRQ_STATE_CHANGE);
     write_at_slot(10, pair_addr(1, REG_PAIR_CMD), 1 << CMD_COMMIT, err);
     read_expect(pair_addr(1, REG_PAIR_CMD), 1 << CMD_COMMIT, 1 << CMD_COMMIT);
     read_expect(pair_addr(1, REG_STATUS), 32'(ST_IDLE) | 6 << STATUS_TX_BITS_LSB, 32'h0000_007F);
     write_at_slot(30, pair_addr(1, REG_RATE), {21'h0, 3'd5, 5'h0, 3'd5}, err);
     check(env.slot > 30, "testbench: the RATE write left the frame of the COMMIT");
+    read_expect_at(env.frame, TB_SLOTS - 3, pair_addr(1, REG_IRQ_STATUS), 0, 1 << IRQ_STATE_CHANGE,
+                   "IRQ_STATUS before the state changes");
+    read_expect_at(env.frame + 1, 0, pair_addr(1, REG_IRQ_STATUS), 1 << IRQ_STATE_CHANGE,
+                   1 << IRQ_STATE_CHANGE, "IRQ_STATUS in the first frame of the new state");
     to_slot(2);
     env.apb.max_gap = 3;
     env.apb.long_gap_percent = 5;
@@ -237,15 +242,12 @@ class mz_tb_apb_regs extends mz_tb_test;
 
     // Indexed commit of the transmit rate
     tb_info("commit at index");
-    read_ok(pair_addr(1, REG_TX_DATA_INDEX), data);
-    check(
-        int'(data) >= env.pairs[1].last_data_index - 1 &&
-          int'(data) <= env.pairs[1].last_data_index + 2,
-        $sformatf(
-        "TX_DATA_INDEX %0d, the last DATA symbol sent has index %0d",
-        data,
-        env.pairs[1].last_data_index
-        ));
+    // Read the index in every slot, each checked by the register reference
+    for (int target = 0; target < TB_SLOTS; target++) begin
+      read_at_slot(target, pair_addr(1, REG_TX_DATA_INDEX), data, err);
+      check(!err, "TX_DATA_INDEX read failed");
+    end
+    tb_info($sformatf("TX_DATA_INDEX read in every slot, last value %0d", data));
     index = env.pairs[1].last_data_index + 30;
     write_ok(pair_addr(1, REG_COMMIT_INDEX), 32'(index));
     set_rate(1, 3, 5);
@@ -289,5 +291,61 @@ class mz_tb_apb_regs extends mz_tb_test;
       read_ok(pair_addr(p, REG_STATUS), data);
       read_ok(REG_IRQ_SUMMARY, data);
     end
+  endtask
+endclass
+
+class mz_tb_tx_data_index extends mz_tb_test;
+  function new(mz_tb_env env);
+    super.new("tx_data_index", env);
+    budget = 200 * TB_SLOTS + 100000;
+  endfunction
+
+  // Commit completing in slot 10, which returns the first frame of the new state
+  task commit_at(int p, output longint unsigned from_frame);
+    mz_tb_apb_req req = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT, 4'hF, 0);
+    xfer_at_slot(10, req);
+    check(!req.err, "COMMIT failed");
+    from_frame = env.frame_of(req.done_cycle) + 1;
+  endtask
+
+  task index_at(int p, longint unsigned frame, int slot, int unsigned expected, string what);
+    read_expect_at(frame, slot, pair_addr(p, REG_TX_DATA_INDEX), 32'(expected), '1, what);
+  endtask
+
+  task body();
+    int p = urand_range(0, TB_PAIRS - 1);
+    longint unsigned data_frame;
+    longint unsigned idle_frame;
+
+    start();
+    for (int q = 0; q < TB_PAIRS; q++) load_random(q);
+    tb_info($sformatf("transmit DATA index of pair %0d", p));
+
+    // First frames of a run count from zero
+    set_mode(p, ST_DATA);
+    set_rate(p, urand_range(3, 6), urand_range(3, 6));
+    commit_at(p, data_frame);
+    index_at(p, data_frame - 1, TB_SLOTS - 2, 0, "TX_DATA_INDEX before the run");
+    index_at(p, data_frame, 1, 0, "TX_DATA_INDEX in the first DATA frame");
+    index_at(p, data_frame, TB_SLOTS - 1, 0, "TX_DATA_INDEX in slot 47 of the first DATA frame");
+    index_at(p, data_frame + 1, 2, 1, "TX_DATA_INDEX in the second DATA frame");
+    index_at(p, data_frame + 20, urand_range(0, TB_SLOTS - 1), 20,
+             "TX_DATA_INDEX in the 21st DATA frame");
+
+    // Zero from the first frame that forms no DATA symbol
+    set_mode(p, ST_IDLE);
+    commit_at(p, idle_frame);
+    index_at(p, idle_frame - 1, TB_SLOTS - 2, int'(idle_frame - 1 - data_frame),
+             "TX_DATA_INDEX in the last DATA frame");
+    index_at(p, idle_frame, 1, 0, "TX_DATA_INDEX in the first frame after the run");
+    index_at(p, idle_frame, TB_SLOTS - 1, 0, "TX_DATA_INDEX in slot 47 after the run");
+    index_at(p, idle_frame + 1, 2, 0, "TX_DATA_INDEX in the second frame after the run");
+
+    // A new run counts from zero again
+    set_mode(p, ST_DATA);
+    commit_at(p, data_frame);
+    index_at(p, data_frame, 1, 0, "TX_DATA_INDEX in the first frame of the new run");
+    index_at(p, data_frame + 1, 1, 1, "TX_DATA_INDEX in the second frame of the new run");
+    frames(5);
   endtask
 endclass
