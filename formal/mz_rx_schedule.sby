@@ -1,0 +1,33 @@
+# Receive schedule of the pair, receive unit and decision unit
+
+[options]
+# Unbounded proof by k-induction over 56 cycles, which also checks every
+# trace from reset to that depth
+mode prove
+depth 56
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top mz_rx_formal mz_pkg.sv mz_ctl_pkg.sv mz_rx_pkg.sv mz_tcs_pkg.sv mz_frame_timer.sv mz_rx_sched.sv mz_rx_mul.sv mz_rx_front.sv mz_rx_ffe.sv mz_rx_xf.sv mz_rx_timing.sv mz_rx.sv mz_tcs_mode.sv mz_tcs_slicer.sv mz_tcs_dfe.sv mz_rx_schedule_props.sv mz_rx_formal.sv
+prep -top mz_rx_formal
+
+[files]
+../rtl/mz_pkg.sv
+../rtl/ctl/mz_ctl_pkg.sv
+../rtl/rx/mz_rx_pkg.sv
+../rtl/tcs/mz_tcs_pkg.sv
+../rtl/ctl/mz_frame_timer.sv
+../rtl/rx/mz_rx_sched.sv
+../rtl/rx/mz_rx_mul.sv
+../rtl/rx/mz_rx_front.sv
+../rtl/rx/mz_rx_ffe.sv
+../rtl/rx/mz_rx_xf.sv
+../rtl/rx/mz_rx_timing.sv
+../rtl/rx/mz_rx.sv
+../rtl/tcs/mz_tcs_mode.sv
+../rtl/tcs/mz_tcs_slicer.sv
+../rtl/tcs/mz_tcs_dfe.sv
+mz_rx_schedule_props.sv
+mz_rx_formal.sv
