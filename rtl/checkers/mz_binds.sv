@@ -20,6 +20,7 @@ bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
 bind mz_pair_regs mz_ctl_checker u_ctl_checker (.*);
 bind mz_frame_timer mz_frame_timer_checker #(.COPIES(COPIES)) u_frame_timer_checker (.*);
 bind mz_seq mz_seq_checker u_seq_checker (.*);
+bind mz_tcs mz_tcs_schedule_checker u_tcs_schedule_checker (.*);
 
 // Run the proved schedule, divisor and update properties in simulation too
 bind mz_ec mz_ec_schedule_props u_schedule_props (
@@ -43,4 +44,16 @@ bind mz_ec mz_ec_schedule_props u_schedule_props (
     .level_en     (level_en),
     .round_en     (round_en),
     .pass_done    (pass_done)
+);
+bind mz_rx mz_rx_schedule_checker u_rx_schedule_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .frame_i      (frame_i),
+    .ctl_cfg_i    (ctl_cfg_i),
+    .dec_i        (dec_i),
+    .z_o          (z_o),
+    .xf_o         (xf_o),
+    .lms_write    (lms_write),
+    .ffe_mul_start(ffe_strobe.upd_mul1),
+    .ffe_e        (u_ffe.e_q)
 );
