@@ -155,6 +155,16 @@ not exist yet.
        DATA (``CHIP_CTRL``, ``pll_ref_pair_o``, ``pll_ref_hold_o``).
      - pll_ref_failover: reference pair reset and sent to FAIL under traffic
        on a slave chip, hold, move and return, the other pairs bit-exact
+   * - Path metrics of 17 bits wrap, and a modular comparison picks the wrong
+       path once two compared metrics differ by 2^16 or more.
+     - serious
+     - Branch metrics are at most 8128 and never negative, and every state
+       is reached from every state in four steps, so two candidates of one
+       state differ by at most 6B = 48768.
+     - Proof mz_tcs_pm_compare (``make formal``): the add-compare-select and
+       the best-state search agree with unwrapped metrics for every spread
+       below 2^16. The spread bound itself is checked by the decoder's
+       checker in vit_wrap and vit_random, and is not proved.
    * - One FIFO error shifted the pairing of samples and symbols for good.
      - serious
      - Fixed by zero substitution and discard counts. The testbench models the

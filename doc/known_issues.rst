@@ -203,6 +203,23 @@ Weaknesses found
   specification does not say which sum sees a write in slots 11 to 35.
 - The floating-point model leaves out snapshots, so the data-mode MSE figure
   must be measured without them.
+- The spread bound of the trellis decoder's path metrics (receiver
+  specification, section Trellis decoder) is not proved. A proof of the
+  add-compare-select on free branch metrics of at most 8128, with an
+  unwrapped copy of the metrics, did not close. Bounded runs to four symbols
+  and k-induction over eight symbols stayed undecided after several minutes
+  with Yices, Bitwuzla, Boolector and ABC (pdr and bmc3). The proof
+  mz_tcs_pm_compare therefore holds only for metrics closer than 2^16, and
+  the bound itself is checked in simulation only, by the decoder's checker in
+  the Viterbi unit testbench.
+- The receive schedule proof (mz_rx_schedule) joins the decision unit's mode,
+  slicer and feedback equalizer in its own proof top, because the decision
+  unit's top is a placeholder. Once that top is built, the proof must use it.
+  Its simulation checker bound to ``mz_tcs`` checks the slot, the single
+  pulse and the error of the decision, but not that a decision follows every
+  z(n), which fails on the placeholder. The feedback equalizer's slot
+  properties have no simulation checker yet, because no testbench compiles
+  that module.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
 - The top-level testbench does not run the receiver's slicer and decoder

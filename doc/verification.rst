@@ -829,6 +829,57 @@ Test                             What it checks
 A start metric of 16000 in place of 16256 is not seen by these tests. The
 exact start values are checked by the model's self-test only.
 
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys job for each ``.sby`` file in ``formal/``,
+with Yices as the solver. A job passes only when it ends with PASS within the
+time-out of ``formal/formal.mk``. Each proof top starts in reset and leaves
+every input free that no assumption names. The proof front end reads
+immediate assertions and clocked ``assert property`` of one expression, so the
+properties are written in that form in ``formal/``. The same properties run in
+the simulator as concurrent assertions, either by binding the property module
+itself or through a checker of their own in ``rtl/checkers/``.
+
+================== ================================================ ================ ========
+Job                What it proves                                   Kind and depth   Time
+================== ================================================ ================ ========
+mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  21 s
+                   RAM reads and write-back, delta loads and uses,
+                   reduction, rounding and estimate slots
+mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  74 s
+mz_nlms_step       Step control gain hold and load slots            k-induction, 28  25 s
+mz_nlms_update     Step control update condition                    k-induction, 56  5 s
+mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  15 s
+                   38 and once a frame, the decision and error
+                   pulses only in slot 40 and once a frame, after
+                   z(n), xf only in slot 31, equalizer writes only
+                   in slots 0 to 10, feedback writes only in slots
+                   0 to 7 and only after a decision in the frame
+                   before, the feedback step loaded in slot 41,
+                   the feedback sum rounded in slots 8 to 35, and
+                   the equalizer's error always that of the last
+                   decision slot (zero without a decision)
+mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   6 s
+                   the candidate that is smaller as an unwrapped
+                   number, and the first level of the best-state
+                   search keeps the smaller state, for every pair
+                   of 17-bit metrics whose unwrapped values differ
+                   by less than 2^16
+================== ================================================ ================ ========
+
+The times are those of one ``make formal`` run. In mz_rx_schedule the decision
+unit's mode, slicer and feedback equalizer are joined in the proof top as the
+receiver specification connects them, because the decision unit's top is not
+built yet. The slicer takes z(n) with a free value and a free feedback sum, so
+the proof covers every value and keeps the multipliers out. In
+mz_tcs_pm_compare the metrics of the add-compare-select are any values the
+registers can hold, and the branch metrics are free.
+
+The spread bound of the receiver specification (no two compared metrics
+2^16 or more apart) is not proved, so mz_tcs_pm_compare holds under that
+bound as an assumption. The known issues list the attempt.
+
 Mutants
 -------
 
