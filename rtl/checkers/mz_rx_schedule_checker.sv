@@ -55,6 +55,11 @@ module mz_rx_schedule_checker
     end
   end
 
+  // Read only the flags and the error of the structures
+  logic unused_fields;
+
+  assign unused_fields = ^{ctl_cfg_i, dec_i, z_o, xf_o};
+
   default clocking cb @(posedge clk_i);
   endclocking
 

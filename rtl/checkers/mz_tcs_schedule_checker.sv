@@ -33,6 +33,11 @@ module mz_tcs_schedule_checker
     end
   end
 
+  // Read only the flags and the error of the structures
+  logic unused_fields;
+
+  assign unused_fields = ^{z_i, dec_o, err_o};
+
   default clocking cb @(posedge clk_i);
   endclocking
 
