@@ -313,6 +313,8 @@ int mz_model_seq_status(int pair);
 int mz_model_seq_count(int pair);
 int mz_model_seq_monitor(int pair, int which);
 int mz_model_seq_state(int pair);
+
+/*
  * Equalizer, timing loop and decision unit of the receiver.
  *
  * Call order. With mz_model_rxd_enable set for a pair, every
