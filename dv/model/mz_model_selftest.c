@@ -2240,6 +2240,7 @@ static void test_sequencer(void) {
   check("segment 7 once MANUAL clears in DATA", mz_model_seq_status(2) & 0xF, 7);
   frames = seq_run(2, MASTER, ST_DATA, 0, 100, &next, &events);
   check("loss count starts at the hand-over", frames, 4);
+}
 
 /* Receiver equalizer, timing loop and decision unit */
 
