@@ -165,6 +165,8 @@ localparam int MON_PM_GROWTH = 4;
 localparam int MONITORS = 5;
 localparam int unsigned MON_UPDATE_SLOT = 44;
 localparam int unsigned RX_INDEX_SLOT = 39;
+localparam int unsigned RX_DECISION_SLOT = 39;
+localparam int unsigned RX_THETA_SLOT = 43;
 
 // Sequencer events of a boundary
 localparam int SEQ_EVENT_FAIL = 1;

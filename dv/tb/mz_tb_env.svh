@@ -445,7 +445,11 @@ class mz_tb_env;
     bit manual_next = pr.manual_act;
     bit committed = 0;
     bit tx_data_sent = pr.last_kind == KIND_DATA;
+    bit ack_pulse = pr.last_kind == KIND_EXPORT && pr.header_ack &&
+        pr.last_export_pos == EXPORT_FRAME_SYMBOLS - 1;
     bit rx_first;
+    bit rx_data;
+    int flags;
 
     if (pr.in_reset) begin
       pr.dac_valid = 0;
@@ -485,11 +489,26 @@ class mz_tb_env;
       pr.cai_rx_pend = 0;
     end
 
+    // ACK_SENT from the end of the frame that sent the last symbol of an
+    // acknowledging export frame
+    if (ack_pulse) pr.ack_sent = 1;
+    if (pr.ack_sent) pr.rxd.set_ack_sent(frame);
+
     // Sequencer and monitors with the results of the symbol that ends
-    rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+    if (pr.rxd.enabled) begin
+      rx_data  = pr.rxd.rx_data != 0;
+      rx_first = rx_data && pr.rxd.data_index == 0;
+      flags    = pr.rxd.flags;
+    end else begin
+      rx_data  = pr.rx_data_mode;
+      rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+      flags    = 0;
+    end
     mz_model_seq_symbol(p, int'(regs.role_act), int'(pr.manual_act), int'(manual_next), forced,
-                        pr.rx.last_dg0, pr.rx.last_res0, 0, 0, 0, int'(rx_first),
-                        int'(pr.rx_data_mode), 0, 0, 0, 0, int'(tx_data_sent), new_state, events);
+                        pr.rx.last_dg0, pr.rx.last_res0, pr.rxd.e,
+                        pr.rxd.growth_before_valid, pr.rxd.growth_before, int'(rx_first), int'(rx_data), flags & 1,
+                        (flags >> 1) & 1, (flags >> 2) & 1, int'(pr.ack_sent),
+                        int'(tx_data_sent), new_state, events);
     pr.seq_symbols++;
     for (int m = 0; m < MONITORS; m++) pr.mon_rec[frame][m] = mz_model_seq_monitor(p, m);
     pr.energy_rec[frame] = mz_model_seq_status(p) >> SEQ_ENERGY & 1;
@@ -526,6 +545,7 @@ class mz_tb_env;
       pr.growth_seen   = 1;
     end
     if (new_state inside {ST_DFE_EXPORT, ST_SWITCHOVER}) pr.export_seen = 1;
+    if (new_state == ST_DFE_EXPORT && pr.state_prev != ST_DFE_EXPORT) pr.ack_sent = 0;
     if (new_state inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN}) pr.dfe_known = 0;
     if (pr.rx_data_mode && pr.cai_rx_pend && 32'(frame + 1 - pr.rx_data_frame) == pr.cai_index)
     begin
@@ -545,12 +565,16 @@ class mz_tb_env;
     int x;
     int dac[4];
     int tx_data;
+    int export_ack;
     int unsigned used_beat = beat_valid ? (beat & ((1 << bits) - 1)) : 0;
     int kind;
 
-    mz_model_tx_symbol(p, state, bits, 0, int'(beat_valid), int'(used_beat), pr.bank, x, dac[0],
-                       dac[1], dac[2], dac[3], tx_data);
+    // The header's acknowledge is HOLD_FAR as it is when the first sync bit is formed
+    export_ack = pr.rxd.enabled ? pr.rxd.flags & 1 : 0;
+    mz_model_tx_symbol(p, state, bits, export_ack, int'(beat_valid), int'(used_beat), pr.bank, x,
+                       dac[0], dac[1], dac[2], dac[3], tx_data);
     kind = mz_model_tx_kind(p);
+    if (kind == KIND_EXPORT && mz_model_export_pos(p) == 0) pr.header_ack = export_ack != 0;
     if (!fresh && tx_data != int'(pr.data_next)) begin
       tb_error($sformatf(
                "pair %0d symbol %0d: model DATA=%0d, rules give %0d (state %0d)",

@@ -73,11 +73,10 @@ class mz_tb_pair_ref;
   // Transmitter formulas
   mz_tb_tx_ref tx;
 
-  // Receive side: samples drained in this frame and the scoreboards; the
-  // decision side runs only in tests that ask for it
+  // Receive side: samples drained in this frame and the scoreboards
   mz_tb_rx_ref rx;
   mz_tb_rxd_ref rxd;
-  bit rxd_on;
+  bit rxd_on = 1;
   int d1;
   int d0;
 
@@ -110,6 +109,9 @@ class mz_tb_pair_ref;
   longint unsigned rx_data_frame;
   bit growth_seen;
   bit export_seen;
+  // Acknowledge bit of the export frame being sent, and ACK_SENT
+  bit header_ack;
+  bit ack_sent;
   bit timing_clear_rec[longint unsigned];
   bit timing_zero;
   longint unsigned seq_symbols;
@@ -317,6 +319,8 @@ class mz_tb_pair_ref;
     timing_zero = 1;
     growth_seen = 0;
     export_seen = 0;
+    header_ack = 0;
+    ack_sent = 0;
     snap_sets = '0;
     snap_req_pend = 0;
     snap_rel_pend = 0;

@@ -480,7 +480,9 @@ class mz_tb_regs;
       pairs[int'(addr/PAIR_STRIDE)-1].rx.read_reg(addr % PAIR_STRIDE, frame, slot, rdata);
       return;
     end
-    if (!exp_err && addr >= PAIR_STRIDE && is_seq_deferred(addr % PAIR_STRIDE)) begin
+    if (!exp_err && addr >= PAIR_STRIDE && decision_window_read(addr, rdata)) return;
+    if (!exp_err && addr >= PAIR_STRIDE && deferred(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE))
+    begin
       seq_read_later(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE, rdata);
       return;
     end
@@ -577,9 +579,15 @@ class mz_tb_regs;
           return;
         end
         k = window_index(offset, WIN_FFE, FFE_WORDS);
-        if (k >= 0) pairs[p].ffe[k] = sext24(data);
+        if (k >= 0) begin
+          pairs[p].ffe[k] = sext24(data);
+          pairs[p].rxd.window_write(0, k, frame, slot, sext24(data));
+        end
         k = window_index(offset, WIN_DFE, DFE_WORDS);
-        if (k >= 0) pairs[p].dfe[k] = sext24(data);
+        if (k >= 0) begin
+          pairs[p].dfe[k] = sext24(data);
+          pairs[p].rxd.window_write(1, k + 1, frame, slot, sext24(data));
+        end
         k = window_index(offset, WIN_PRE_STAGE, PRE_WORDS);
         if (k >= 0) begin
           pairs[p].pre_stage[k] = sext16(data);
@@ -642,6 +650,33 @@ class mz_tb_regs;
   static function bit is_seq_deferred(int unsigned offset);
     return offset inside {REG_SEQ_STATUS, REG_SEQ_COUNT, REG_MON_PWR_D, REG_MON_PWR_R,
                           REG_MON_PWR_E, REG_MON_PWR_ED, REG_MON_PM_GROWTH};
+  endfunction
+
+  // Decision-side registers wait for the model call of their frame too
+  function bit deferred(int p, int unsigned offset);
+    if (is_seq_deferred(offset)) return 1;
+    return pairs[p].rxd.enabled && offset inside {REG_EXPORT_STATUS, REG_CNT_EXPORT_GOOD,
+                                                  REG_CNT_EXPORT_BAD, REG_RX_PHASE,
+                                                  REG_RX_TIMING_INT};
+  endfunction
+
+  // FFE and DFE reads after the loop first ran go to the decision scoreboard
+  function bit decision_window_read(logic [15:0] addr, logic [31:0] rdata);
+    int p = int'(addr / PAIR_STRIDE) - 1;
+    int unsigned offset = addr % PAIR_STRIDE;
+    int k;
+    if (p >= TB_PAIRS || !pairs[p].rxd.enabled || pairs[p].in_reset) return 0;
+    k = window_index(offset, WIN_FFE, FFE_WORDS);
+    if (k >= 0 && !pairs[p].ffe_known && k != int'(pairs[p].seq_act[REG_RX_FFE_CTRL][4:0])) begin
+      pairs[p].rxd.window_read(0, k, frame, slot, rdata);
+      return 1;
+    end
+    k = window_index(offset, WIN_DFE, DFE_WORDS);
+    if (k >= 0 && !pairs[p].dfe_known) begin
+      pairs[p].rxd.window_read(1, k + 1, frame, slot, rdata);
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void seq_read_later(int p, int unsigned offset, logic [31:0] data);
@@ -719,9 +754,38 @@ class mz_tb_regs;
           REG_MON_PWR_D: known = monitor_at(pr, MON_PWR_D, rd.frame, rd.slot, value);
           REG_MON_PWR_R: known = monitor_at(pr, MON_PWR_R, rd.frame, rd.slot, value);
           REG_MON_PWR_ED: known = monitor_at(pr, MON_PWR_ED, rd.frame, rd.slot, value);
-          // The slicer error and the decoder's growth come from units the model does not run here
-          REG_MON_PWR_E: known = 0;
-          REG_MON_PM_GROWTH: known = !pr.growth_seen;
+          REG_MON_PWR_E: begin
+            known = pr.rxd.enabled && monitor_at(pr, MON_PWR_E, rd.frame, rd.slot, value);
+          end
+          REG_MON_PM_GROWTH: begin
+            if (pr.rxd.enabled) known = monitor_at(pr, MON_PM_GROWTH, rd.frame, rd.slot, value);
+            else known = !pr.growth_seen;
+          end
+          REG_RX_PHASE: begin
+            known = pr.rxd.reg_at(RXD_REG_PHASE, rd.frame, rd.slot, RX_THETA_SLOT + 1,
+                                  RX_THETA_SLOT, value, other);
+            other_ok = 1;
+          end
+          REG_RX_TIMING_INT: begin
+            known = pr.rxd.reg_at(RXD_REG_INTEG, rd.frame, rd.slot, RX_THETA_SLOT + 1,
+                                  RX_THETA_SLOT, value, other);
+            other_ok = 1;
+          end
+          REG_EXPORT_STATUS: begin
+            known = pr.rxd.reg_at(RXD_REG_FLAGS, rd.frame, rd.slot, RX_DECISION_SLOT,
+                                  TB_SLOTS - 1, value, other);
+            other_ok = 1;
+          end
+          REG_CNT_EXPORT_GOOD: begin
+            known = pr.rxd.reg_at(RXD_REG_GOOD, rd.frame, rd.slot, RX_DECISION_SLOT,
+                                  TB_SLOTS - 1, value, other);
+            other_ok = 1;
+          end
+          REG_CNT_EXPORT_BAD: begin
+            known = pr.rxd.reg_at(RXD_REG_BAD, rd.frame, rd.slot, RX_DECISION_SLOT,
+                                  TB_SLOTS - 1, value, other);
+            other_ok = 1;
+          end
           default: known = 0;
         endcase
       end

@@ -87,6 +87,9 @@ localparam int unsigned RXD_BACKLOG_LIMIT = 3;
 localparam int unsigned RXD_EVENT_GOOD = 1;
 localparam int unsigned RXD_EVENT_BAD = 2;
 localparam int unsigned RXD_EVENT_RATE = 4;
+localparam int unsigned RXD_WRITE_LATE_SLOT = 36;
+localparam int unsigned RXD_FLAG_ACK_SENT = 3;
+localparam int unsigned RXD_REG_FRAMES = 64;
 
 // Observation points of one pair in one cycle, filled by the testbench
 typedef struct {
@@ -134,6 +137,23 @@ typedef struct {
   logic [31:0] data;
 } mz_tb_rxd_read_t;
 
+typedef enum int {
+  RXD_REG_PHASE,
+  RXD_REG_INTEG,
+  RXD_REG_FLAGS,
+  RXD_REG_GOOD,
+  RXD_REG_BAD
+} mz_tb_rxd_reg_e;
+
+// Decision-side register values after the model call of one frame
+typedef struct {
+  int theta;
+  int integ;
+  int flags;
+  int good;
+  int bad;
+} mz_tb_rxd_regs_t;
+
 class mz_tb_rxd_ref;
   int pair;
   bit enabled;
@@ -175,10 +195,17 @@ class mz_tb_rxd_ref;
   bit export_valid;
   longint unsigned status_checked;
 
-  // Window reads
+  // Window reads, and writes waiting for the model call of their frame
   mz_tb_rxd_read_t reads[$];
   longint unsigned reads_checked;
   longint unsigned reads_skipped;
+  mz_tb_rxd_read_t writes[$];
+  longint unsigned writes_applied;
+
+  // Register values of each modelled frame, and the export frame counts
+  mz_tb_rxd_regs_t regs_of[longint unsigned];
+  int export_good;
+  int export_bad;
 
   // Last model results
   int z;
@@ -186,8 +213,15 @@ class mz_tb_rxd_ref;
   int a;
   int e;
   int theta;
+  int integ;
   int rx_data;
   int data_index;
+  int growth_valid;
+  int growth;
+  int growth_before_valid;
+  int growth_before;
+  int flags;
+  int events;
 
   function new(int pair);
     this.pair = pair;
@@ -216,8 +250,21 @@ class mz_tb_rxd_ref;
     flags_valid = 0;
     export_valid = 0;
     reads.delete();
+    writes.delete();
+    regs_of.delete();
+    export_good = 0;
+    export_bad = 0;
+    e = 0;
+    theta = 0;
+    integ = 0;
     rx_data = 0;
     data_index = 0;
+    growth_valid = 0;
+    growth = 0;
+    growth_before_valid = 0;
+    growth_before = 0;
+    flags = 0;
+    events = 0;
   endfunction
 
   function void push_expected(mz_tb_rxd_stream_e s, longint value, longint extra,
@@ -402,14 +449,45 @@ class mz_tb_rxd_ref;
     reads.push_back(rd);
   endfunction
 
+  // FFE or DFE window write that completed in a slot of a frame, same taps as a read
+  function void window_write(bit dfe, int tap, longint unsigned frame, int slot, int value);
+    mz_tb_rxd_read_t wr;
+    if (!enabled) return;
+    wr.dfe   = dfe;
+    wr.tap   = tap;
+    wr.frame = frame;
+    wr.slot  = slot;
+    wr.data  = 32'(value);
+    writes.push_back(wr);
+  endfunction
+
+  // Hand the queued writes of a frame to the model, before or after its call
+  function void apply_writes(longint unsigned frame, bit late);
+    mz_tb_rxd_read_t keep[$];
+    foreach (writes[i]) begin
+      mz_tb_rxd_read_t wr = writes[i];
+      if (wr.frame == frame && (wr.slot >= RXD_WRITE_LATE_SLOT) != late) begin
+        keep.push_back(wr);
+        continue;
+      end
+      if (wr.dfe) mz_model_rxd_write_dfe(pair, wr.tap, int'(wr.data));
+      else mz_model_rxd_write_ffe(pair, wr.tap, int'(wr.data));
+      writes_applied++;
+    end
+    writes = keep;
+  endfunction
+
   // Decision call of frame n, in slot 47 right after the receive call
   function void model_symbol(longint unsigned frame, bit ffe_on, bit snap_ffe, bit snap_dfe,
                              int rx_bits);
-    int xf0, xf1, integ, tap, value, growth, beat, bits, events;
+    int xf0, xf1, tap, value, beat, bits;
     mz_tb_rxd_read_t keep[$];
     mz_tb_rxd_item_t waiting[$];
+    mz_tb_rxd_regs_t regs_now;
     if (!enabled) return;
 
+    // Writes before slot 36 reach both sums of their frame, later ones the next frame
+    apply_writes(frame, 0);
     mz_model_rxd_symbol(pair, int'(ffe_on), int'(snap_ffe), int'(snap_dfe), rx_bits, z, y, a, e,
                         xf0, xf1, theta, integ, rx_data);
     data_index = mz_model_rxd_data_index(pair);
@@ -421,8 +499,15 @@ class mz_tb_rxd_ref;
     push_expected(RXD_STREAM_XF, xf0, xf1, frame);
     if (mz_model_rxd_pre_wr(pair, tap, value) != 0)
       push_expected(RXD_STREAM_PRE_WR, tap, value, frame);
-    if (mz_model_rxd_growth(pair, growth) != 0) push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
+    // The monitor update of frame n takes the growth of symbol n - 1
+    growth_before_valid = growth_valid;
+    growth_before = growth;
+    growth_valid = mz_model_rxd_growth(pair, growth);
+    if (growth_valid != 0) push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
     events = mz_model_rxd_events(pair);
+    flags  = mz_model_rxd_export_status(pair);
+    if ((events & RXD_EVENT_GOOD) != 0) export_good++;
+    if ((events & RXD_EVENT_BAD) != 0) export_bad++;
     if (events != 0) begin
       push_expected(RXD_STREAM_EXPORT, events,
                     (events & RXD_EVENT_RATE) != 0 ? (mz_model_rxd_export_status(pair
@@ -457,6 +542,15 @@ class mz_tb_rxd_ref;
 
     check_status(frame);
 
+    // Register values of this frame; ACK_SENT is added by the transmitter side
+    regs_now.theta = theta;
+    regs_now.integ = integ;
+    regs_now.flags = flags;
+    regs_now.good  = export_good;
+    regs_now.bad   = export_bad;
+    regs_of[frame] = regs_now;
+    if (regs_of.exists(frame - RXD_REG_FRAMES)) regs_of.delete(frame - RXD_REG_FRAMES);
+
     // Window reads of this frame return the taps that formed z(n) and y(n)
     foreach (reads[i]) begin
       mz_tb_rxd_read_t rd = reads[i];
@@ -481,6 +575,39 @@ class mz_tb_rxd_ref;
       end
     end
     reads = keep;
+    apply_writes(frame, 1);
+  endfunction
+
+  // Register value for a read in a slot of a frame from the frame records. A
+  // read after last_slot sees its own frame's value, an earlier one that of
+  // the frame before, and one in first_slot to last_slot either. Before the
+  // first modelled frame it is the reset value.
+  function bit reg_at(mz_tb_rxd_reg_e which, longint unsigned frame, int slot, int first_slot, int last_slot,
+                      output logic [31:0] value, output logic [31:0] other);
+    logic [31:0] now_value = '0;
+    logic [31:0] previous = '0;
+    if (regs_of.exists(frame)) now_value = reg_field(regs_of[frame], which);
+    else return 0;
+    if (regs_of.exists(frame - 1)) previous = reg_field(regs_of[frame-1], which);
+    else if (frame != first_frame) return 0;
+    value = slot > last_slot ? now_value : previous;
+    other = slot >= first_slot && slot <= last_slot ? now_value : value;
+    return 1;
+  endfunction
+
+  static function logic [31:0] reg_field(mz_tb_rxd_regs_t r, mz_tb_rxd_reg_e which);
+    case (which)
+      RXD_REG_PHASE: return 32'(r.theta);
+      RXD_REG_INTEG: return 32'(r.integ);
+      RXD_REG_FLAGS: return 32'(r.flags);
+      RXD_REG_GOOD: return 32'(r.good);
+      default: return 32'(r.bad);
+    endcase
+  endfunction
+
+  // ACK_SENT at the end of a modelled frame
+  function void set_ack_sent(longint unsigned frame);
+    if (regs_of.exists(frame)) regs_of[frame].flags |= 1 << RXD_FLAG_ACK_SENT;
   endfunction
 
   function void check_status(longint unsigned frame);
@@ -542,13 +669,14 @@ class mz_tb_rxd_ref;
     foreach (compared[s]) line = {line, $sformatf(" %0d %s", compared[s], stream_name[s])};
     tb_info(line);
     tb_info($sformatf(
-            "pair %0d: %0d phase words, %0d valid cycles and %0d status frames compared, %0d window reads checked and %0d skipped, %0d overruns",
+            "pair %0d: %0d phase words, %0d valid cycles and %0d status frames compared, %0d window reads checked and %0d skipped, %0d writes, %0d overruns",
             pair,
             phases_checked,
             valid_checked,
             status_checked,
             reads_checked,
             reads_skipped,
+            writes_applied,
             overruns
             ));
     foreach (expect_q[s]) begin

@@ -17,7 +17,7 @@ class mz_tb_rx_decision_echo extends mz_tb_ec_test;
     budget = (RXD_ECHO_SYMBOLS + RXD_DUPLEX_SYMBOLS + symbols + 400) * TB_SLOTS + 400000;
   endfunction
 
-  // Read one random FFE or DFE tap of a pair and hand it to the scoreboard
+  // Read one random FFE or DFE tap of a pair; the register reference hands it to the scoreboard
   task read_window(int p);
     logic [31:0] data;
     longint unsigned frame;
@@ -26,7 +26,6 @@ class mz_tb_rx_decision_echo extends mz_tb_ec_test;
     int tap = dfe ? urand_range(1, DFE_TAPS) : urand_range(0, FFE_TAPS - 1);
     int unsigned offset = dfe ? WIN_DFE + 4 * (tap - 1) : WIN_FFE + 4 * tap;
     read_at(pair_addr(p, offset), data, frame, slot);
-    env.pairs[p].rxd.window_read(dfe, tap, frame, slot, data);
   endtask
 
   task run_reading(longint unsigned count);
@@ -40,7 +39,6 @@ class mz_tb_rx_decision_echo extends mz_tb_ec_test;
   task body();
     longint unsigned data_start;
 
-    for (int p = 0; p < TB_PAIRS; p++) env.pairs[p].rxd_on = 1;
     ec_start("short");
     for (int p = 0; p < TB_PAIRS; p++) configure(p, 'h2000);
 
