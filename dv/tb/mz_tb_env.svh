@@ -234,6 +234,9 @@ class mz_tb_env;
       for (int p = 0; p < TB_PAIRS; p++) value[l] |= pairs[p].hist_req[l];
     end
     for (int l = 2; l < LAG; l++) if (value[l] != value[1]) return;
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      if (pairs[p].rxd.overrun_open(slot) || (slot == 0 && pairs[p].rxd.overrun_now)) return;
+    end
     irq_checks++;
     if (vif.irq_o !== value[1]) begin
       tb_error($sformatf(
@@ -350,6 +353,7 @@ class mz_tb_env;
     pr.rxd.model_symbol(frame, mz_model_seq_status(p)[SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);
+    if (pr.rxd.overrun_now) pr.raise(IRQ_RX_OVERRUN, CNT_RX_OVERRUN);
     pr.d1 = 0;
     pr.d0 = 0;
   endfunction

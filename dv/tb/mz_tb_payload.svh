@@ -46,6 +46,7 @@ class mz_tb_payload;
   bit early_offer[TB_PAIRS];
   bit early_drawn[TB_PAIRS];
   int unsigned rx_ready_percent = 70;
+  bit rx_hold[TB_PAIRS];
   longint unsigned rx_beats[TB_PAIRS];
 
   function new(virtual mz_tb_if vif);
@@ -139,7 +140,7 @@ class mz_tb_payload;
     for (int p = 0; p < TB_PAIRS; p++) begin
       vif.tx_payload_valid_i[p] = valid_next[p];
       vif.tx_payload_data_i[p]  = valid_next[p] ? data_next[p] : 6'($urandom());
-      vif.rx_payload_ready_i[p] = $urandom_range(99, 0) < rx_ready_percent;
+      vif.rx_payload_ready_i[p] = !rx_hold[p] && $urandom_range(99, 0) < rx_ready_percent;
     end
   endfunction
 endclass

@@ -123,7 +123,10 @@ class mz_tb_regs;
           mask[STATUS_TX_DATA] = 0;
         end
       end
-      REG_IRQ_STATUS: value = 32'(pr.hist_irq[lag]);
+      REG_IRQ_STATUS: begin
+        value = 32'(pr.hist_irq[lag]);
+        if (pr.rxd.overrun_open(slot)) mask[IRQ_RX_OVERRUN] = 0;
+      end
       REG_IRQ_ENABLE: value = 32'(pr.irq_enable);
       REG_TX_DATA_INDEX: known = 0;
       REG_RX_DATA_INDEX: begin
@@ -149,7 +152,10 @@ class mz_tb_regs;
              pr.timing_clear_rec[frame] && pr.timing_clear_rec[frame-1]);
       end
       REG_CNT_TX_UNDERRUN: value = pr.hist_cnt[lag][CNT_TX_UNDERRUN];
-      REG_CNT_RX_OVERRUN: value = pr.hist_cnt[lag][CNT_RX_OVERRUN];
+      REG_CNT_RX_OVERRUN: begin
+        value = pr.hist_cnt[lag][CNT_RX_OVERRUN];
+        known = !pr.rxd.overrun_open(slot);
+      end
       REG_CNT_DAC_UNDER: value = pr.hist_cnt[lag][CNT_DAC_UNDER];
       REG_CNT_ADC_OVER: begin
         value = pr.hist_cnt[lag][CNT_ADC_OVER];
@@ -211,7 +217,10 @@ class mz_tb_regs;
       end
       REG_FRAME_COUNT: value = 32'(frame);
       REG_IRQ_SUMMARY: begin
-        for (int p = 0; p < TB_PAIRS; p++) value[p] = pairs[p].hist_req[lag];
+        for (int p = 0; p < TB_PAIRS; p++) begin
+          value[p] = pairs[p].hist_req[lag];
+          if (pairs[p].rxd.overrun_open(slot)) mask[p] = 0;
+        end
       end
       REG_PAIRS: value = PAIRS_VALUE;
       default: known = 0;
@@ -668,12 +677,14 @@ class mz_tb_regs;
     if (p >= TB_PAIRS || !pairs[p].rxd.enabled || pairs[p].in_reset) return 0;
     k = window_index(offset, WIN_FFE, FFE_WORDS);
     if (k >= 0 && !pairs[p].ffe_known && k != int'(pairs[p].seq_act[REG_RX_FFE_CTRL][4:0])) begin
-      pairs[p].rxd.window_read(0, k, frame, slot, rdata);
+      pairs[p].rxd.window_read(0, k, frame, slot, rdata,
+                               pairs[p].snap_force && pairs[p].snap_sets[SNAP_FFE]);
       return 1;
     end
     k = window_index(offset, WIN_DFE, DFE_WORDS);
     if (k >= 0 && !pairs[p].dfe_known) begin
-      pairs[p].rxd.window_read(1, k + 1, frame, slot, rdata);
+      pairs[p].rxd.window_read(1, k + 1, frame, slot, rdata,
+                               pairs[p].snap_force && pairs[p].snap_sets[SNAP_DFE]);
       return 1;
     end
     return 0;

@@ -71,6 +71,11 @@ import "DPI-C" function void mz_model_rxd_write_dfe(
   input int tap,
   input int value
 );
+import "DPI-C" function void mz_model_vit_ties(
+  input  int pair,
+  output int acs_ties,
+  output int best_ties
+);
 import "DPI-C" function int mz_model_rxd_export_tap(
   input int pair,
   input int tap
@@ -180,10 +185,19 @@ class mz_tb_rxd_ref;
   longint unsigned phases_checked;
 
   // Receive FIFO: beats in it, pops from the entry slot on, overruns. A beat
-  // that meets a pop in the entry slot finds the FIFO as it was before the pop.
+  // that meets a pop of the full FIFO in the entry slot takes its place.
   int fifo_level;
   int pops_after_entry;
+  bit pop_at_entry;
   longint unsigned overruns;
+  bit overrun_now;
+  int fifo_peak;
+
+  // Decoder statistics of the model: tied add-compare-selects, symbols
+  // whose best state tied, and the summed growth of the best metric
+  longint unsigned acs_ties;
+  longint unsigned best_tie_symbols;
+  longint unsigned growth_sum;
   longint unsigned valid_checked;
 
   // Status, flags and export bus seen, compared after the model call
@@ -246,6 +260,9 @@ class mz_tb_rxd_ref;
     phase_seen.delete();
     fifo_level = 0;
     pops_after_entry = 0;
+    pop_at_entry = 0;
+    overrun_now = 0;
+    fifo_peak = 0;
     status_valid = 0;
     flags_valid = 0;
     export_valid = 0;
@@ -385,6 +402,7 @@ class mz_tb_rxd_ref;
       push_observed(RXD_STREAM_BEAT, longint'(obs.rx_data), longint'(obs.rx_bits), frame, slot);
       fifo_level--;
       if (slot >= RXD_BEAT_SLOT) pops_after_entry++;
+      if (slot == RXD_BEAT_SLOT) pop_at_entry = 1;
     end
 
     // Status and flags for the model call at the end of the frame
@@ -433,10 +451,16 @@ class mz_tb_rxd_ref;
   endfunction
 
   // FFE or DFE window read that completed in a slot of a frame; tap is 0 to
-  // 31 for the FFE and 1 to 64 for the DFE
-  function void window_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data);
+  // 31 for the FFE and 1 to 64 for the DFE. A set held by a snapshot keeps
+  // the taps of the last model call through slots 0 to 10 too.
+  function void window_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data,
+                            bit held = 0);
     mz_tb_rxd_read_t rd;
     if (!enabled) return;
+    if (slot < RXD_WINDOW_FIRST_SLOT && held) begin
+      compare_read(dfe, tap, frame, slot, data);
+      return;
+    end
     if (slot < RXD_WINDOW_FIRST_SLOT) begin
       reads_skipped++;
       return;
@@ -447,6 +471,14 @@ class mz_tb_rxd_ref;
     rd.slot  = slot;
     rd.data  = data;
     reads.push_back(rd);
+  endfunction
+
+  // An overrun counts at the edge that ends slot 45, two cycles before the
+  // model call decides it, so the counter and flag are open in slots 46 and 47
+  // while the FIFO is full
+  function bit overrun_open(int slot);
+    return enabled && slot > RXD_BEAT_SLOT && !pop_at_entry &&
+        fifo_level + pops_after_entry >= RXD_FIFO_DEPTH;
   endfunction
 
   // FFE or DFE window write that completed in a slot of a frame, same taps as a read
@@ -503,7 +535,14 @@ class mz_tb_rxd_ref;
     growth_before_valid = growth_valid;
     growth_before = growth;
     growth_valid = mz_model_rxd_growth(pair, growth);
-    if (growth_valid != 0) push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
+    if (growth_valid != 0) begin
+      int acs, best;
+      push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
+      mz_model_vit_ties(pair, acs, best);
+      acs_ties += longint'(acs);
+      if (best > 0) best_tie_symbols++;
+      growth_sum += longint'(growth);
+    end
     events = mz_model_rxd_events(pair);
     flags  = mz_model_rxd_export_status(pair);
     if ((events & RXD_EVENT_GOOD) != 0) export_good++;
@@ -515,15 +554,19 @@ class mz_tb_rxd_ref;
     end
 
     // Beat entering the FIFO in slot 45 of this frame
+    overrun_now = 0;
     if (mz_model_rxd_beat(pair, beat, bits) != 0) begin
-      if (fifo_level + pops_after_entry >= RXD_FIFO_DEPTH) begin
+      if (fifo_level + pops_after_entry >= RXD_FIFO_DEPTH && !pop_at_entry) begin
         overruns++;
+        overrun_now = 1;
       end else begin
         fifo_level++;
         push_expected(RXD_STREAM_BEAT, beat, bits, frame);
       end
     end
+    if (fifo_level > fifo_peak) fifo_peak = fifo_level;
     pops_after_entry = 0;
+    pop_at_entry = 0;
 
     // Phase word of this frame and the words that waited for it
     phase_of[frame]  = PHASE_W'(theta >>> 16);
@@ -559,23 +602,28 @@ class mz_tb_rxd_ref;
         if (rd.frame > frame) keep.push_back(rd);
         continue;
       end
-      want = rd.dfe ? 32'(mz_model_rxd_dfe(pair, rd.tap)) : 32'(mz_model_rxd_ffe(pair, rd.tap));
-      reads_checked++;
-      if (rd.data !== want) begin
-        tb_error($sformatf(
-                 "pair %0d: %s window read of tap %0d in frame %0d slot %0d returned 0x%08h, model 0x%08h",
-                 pair,
-                 rd.dfe ? "DFE" : "FFE",
-                 rd.tap,
-                 rd.frame,
-                 rd.slot,
-                 rd.data,
-                 want
-                 ));
-      end
+      compare_read(rd.dfe, rd.tap, rd.frame, rd.slot, rd.data);
     end
     reads = keep;
     apply_writes(frame, 1);
+  endfunction
+
+  function void compare_read(bit dfe, int tap, longint unsigned frame, int slot,
+                             logic [31:0] data);
+    logic [31:0] want = dfe ? 32'(mz_model_rxd_dfe(pair, tap)) : 32'(mz_model_rxd_ffe(pair, tap));
+    reads_checked++;
+    if (data !== want) begin
+      tb_error($sformatf(
+               "pair %0d: %s window read of tap %0d in frame %0d slot %0d returned 0x%08h, model 0x%08h",
+               pair,
+               dfe ? "DFE" : "FFE",
+               tap,
+               frame,
+               slot,
+               data,
+               want
+               ));
+    end
   endfunction
 
   // Register value for a read in a slot of a frame from the frame records. A

@@ -27,6 +27,9 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_seq_regs seq_regs;
   mz_tb_rx_commit_index rx_commit_index;
   mz_tb_rx_decision_echo rx_decision_echo;
+  mz_tb_rx_payload_backpressure rx_payload_backpressure;
+  mz_tb_rx_path_metrics rx_path_metrics;
+  mz_tb_rx_snapshot_loops rx_snapshot_loops;
 
   case (name)
     "tx_pam_all": begin
@@ -146,6 +149,18 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "rx_decision_echo": begin
       rx_decision_echo = new(env);
       return rx_decision_echo;
+    end
+    "rx_payload_backpressure": begin
+      rx_payload_backpressure = new(env);
+      return rx_payload_backpressure;
+    end
+    "rx_path_metrics": begin
+      rx_path_metrics = new(env);
+      return rx_path_metrics;
+    end
+    "rx_snapshot_loops": begin
+      rx_snapshot_loops = new(env);
+      return rx_snapshot_loops;
     end
     default: return null;
   endcase
