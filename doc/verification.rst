@@ -101,14 +101,18 @@ Slave chip, after the change of role         ``pll_ref_pair_o`` is ``REF_PAIR``.
                                              commit
 ``TX_DATA_INDEX``                            Within one below and two above the index of the
                                              last DATA symbol sent (checked in ``apb_regs``)
-``pll_phase_o``                              Checked to be zero in reset and in IDLE, and in
-                                             every cycle where the decision scoreboard runs
 DFE and FFE windows                          Checked from a reset until the loop of the
                                              window first runs (the feedback equalizer in
                                              FAR_TRAIN or DUPLEX_TRAIN, the equalizer once
-                                             ``SEQ_STATUS.FFE_ON`` is set), and by the
+                                             ``SEQ_STATUS.FFE_ON`` is set), then by the
                                              decision scoreboard for reads that complete in
-                                             slots 11 to 47
+                                             slots 11 to 47, and in slots 0 to 10 while a
+                                             snapshot holds the set. Other reads in slots 0
+                                             to 10 are not checked.
+DFE and FFE window writes                    A write that completes in slots 0 to 35 of frame
+                                             n reaches the model before its decision call for
+                                             n, so both sums of frame n see it. A later write
+                                             reaches it after that call.
 ``SEQ_CTRL.ENABLE`` written in frame n       The pair leaves IDLE for SILENCE at the end of
                                              frame n + 1, because the sequencer decides on
                                              the value in force in the frame that ends
@@ -121,21 +125,21 @@ A commit that clears ``MODE.MANUAL``         The sequencer takes over the state 
                                              counts at zero. An ECHO_TRAIN or FAR_TRAIN
                                              taken over is the role's first segment in
                                              that state.
-``MON_PWR_*``, ``SEQ_STATUS.ENERGY``         A read in slot 45 or later returns the update of
+``MON_*``, ``SEQ_STATUS.ENERGY``             A read in slot 45 or later returns the update of
                                              its own frame, an earlier read that of the frame
                                              before
 ``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
                                              before
-``MON_PWR_E``, ``MON_PM_GROWTH``             Not checked until the testbench runs the
-                                             receiver's slicer and decoder. The growth
-                                             monitor is checked as zero until the pair has
-                                             been in data mode.
-``EXPORT_STATUS``, ``CNT_EXPORT_*``          Zero until the pair has been in DFE_EXPORT or
-                                             SWITCHOVER since its reset. ``FAR_BITS`` is not
-                                             checked, as it has no reset value.
-``RX_PHASE``, ``RX_TIMING_INT``              Zero in reset and while the pair has been in
-                                             IDLE, SILENCE, FAIL or a following ECHO_TRAIN
-                                             for two frames, else not checked
+``EXPORT_STATUS``, ``CNT_EXPORT_*``          A read in slots 39 to 47 of frame n returns the
+                                             value after symbol n or after symbol n - 1, an
+                                             earlier read that after symbol n - 1.
+                                             ``ACK_SENT`` counts from the end of the frame of
+                                             the transmitter's pulse.
+``CNT_RX_OVERRUN``,                           Not checked in slots 46 and 47 while the
+``IRQ_STATUS.RX_OVERRUN``,                   reference FIFO is full with no pop in slot 45,
+``IRQ_SUMMARY``, ``irq_o``                   because the model decides the overrun only in
+                                             slot 47. ``irq_o`` is not checked in slot 0
+                                             after an overrun either.
 ``RX_DATA_INDEX``                            Checked in frames whose data mode equals that of
                                              the frame before. In manual DATA the receive
                                              side is in data mode from the first DATA frame.
@@ -145,7 +149,9 @@ Read of a held set before the hold           Completes in slot 0 of the next fra
 ``SNAP_RELEASE`` while a request waits       Cancels the request, as in one write
 ============================================ ===============================================
 
-The reference also makes these choices. A DAC strobe in the cycle of a shaper
+The reference also makes these choices. The acknowledge bit of an export
+frame's header is ``HOLD_FAR`` after the decision call of the frame in which
+the first sync symbol is formed. A DAC strobe in the cycle of a shaper
 write reads before the write. The ADC FIFO start decision includes a strobe in
 slot 47, and the ADC checks of a pair are dropped if that strobe decides the
 start. An indexed commit takes ``RATE.TX_BITS`` as it is when
@@ -250,8 +256,8 @@ windows.
 Decision side
 ~~~~~~~~~~~~~
 
-A test can also run the decision scoreboard (``mz_tb_rxd_ref``) on a pair.
-It then enables the model's decision call (``mz_model_rxd_symbol``), which
+The decision scoreboard (``mz_tb_rxd_ref``) runs on every pair in every
+test. It enables the model's decision call (``mz_model_rxd_symbol``), which
 the testbench makes in slot 47 right after the receive call of the same
 frame. From then on the model forms e(n) with its own slicer and hands it,
 with the filtered symbols, to the echo canceller's model, so the decision
@@ -282,10 +288,22 @@ Signal                     Type             Compared with the model
 
 The receive FIFO is followed with the model's beats. A beat enters at the
 edge that ends slot 45, and it is dropped as an overrun if the FIFO is full
-in that cycle before that cycle's pop. FFE and DFE window reads of a frame
-are compared with the model's taps after the decision call of that frame.
-The scoreboard has no sequencer or snapshot of its own, so the top-level
-tests run with the equalizer not started and no snapshot in force.
+in that cycle, unless a beat leaves in the same cycle. Each overrun raises
+``CNT_RX_OVERRUN`` and ``IRQ_STATUS.RX_OVERRUN`` in the register reference.
+FFE and DFE window reads of a frame are compared with the model's taps after
+the decision call of that frame. A read in slots 0 to 10 of a set held by a
+snapshot is compared at once with the taps of the call before.
+
+The sequencer model takes the decision model's results of symbol n at the
+boundary that ends frame n: e(n), the data mode and its first symbol, the
+flags ``HOLD_FAR``, ``FAR_ACK`` and ``FAR_MARKER``, and the growth of symbol
+n - 1, which the growth monitor uses in frame n. ``ACK_SENT`` comes from the
+transmitter model, set at the end of the frame that sent the last symbol of
+an export frame whose acknowledge was set, and cleared at every entry into
+DFE_EXPORT. The reference checks ``MON_PWR_E``, ``MON_PM_GROWTH``,
+``EXPORT_STATUS``, ``CNT_EXPORT_GOOD``, ``CNT_EXPORT_BAD``, ``RX_PHASE``
+and ``RX_TIMING_INT`` against these records. ``RX_PHASE`` and
+``RX_TIMING_INT`` return Theta(n) and I(n) from slot 44 of frame n exactly.
 
 Test plan
 ---------
@@ -389,6 +407,27 @@ Test                         What it checks                                     
                              point of the decision scoreboard compared, random FFE and
                              DFE window reads every 97 frames. Fails unless every
                              decision, growth and beat has been compared.
+``rx_payload_backpressure``  All four pairs in manual DATA at 3 to 6 bits on the short  Receive FIFO depth, overrun rule,
+                             loop's echo path. The sinks are held from an empty FIFO    ``CNT_RX_OVERRUN``,
+                             for 16 frames, which must leave exactly 16 beats and no    ``IRQ_STATUS.RX_OVERRUN`` and ``irq_o``
+                             overrun, then for 40 frames, which must drop at least 23.
+                             Counter, flag and ``irq_o`` read against the reference,
+                             and every beat compared before and after.
+``rx_path_metrics``          All four pairs in manual DATA at 3 to 6 bits, first for    Modular path metrics through wraparound,
+                             300 symbols with ``RX_GAIN`` zero and the echo canceller   tied add-compare-selects and tied best
+                             frozen, so that y(n) is zero, midway between the subsets,  states at the top level
+                             then for 3,000 symbols with noise of 6,000 LSB standard
+                             deviation added at the ADC. Every growth and beat against
+                             the model. Fails unless, on each pair, the model counts at
+                             least 100 tied add-compare-selects and 10 symbols with a
+                             tied best state, and the best metric wraps at least 10
+                             times.
+``rx_snapshot_loops``        All four pairs through ECHO_TRAIN, FAR_TRAIN with the      Snapshot of running FFE and DFE sets,
+                             equalizer started after 64 symbols, and DUPLEX_TRAIN. On   reads that wait for the hold
+                             pair 0 a snapshot of both sets requested in every slot,
+                             with an FFE and a DFE read issued right after the request,
+                             reads in a random slot of the held frame and reads after
+                             the release, each against the model's taps.
 ``pll_ref_failover``         Slave chip with every pair in manual DATA. The             Reference selection on a slave chip,
                              ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
                              47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair

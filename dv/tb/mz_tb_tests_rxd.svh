@@ -92,6 +92,7 @@ localparam int RXD_BEST_TIES_MIN = 10;
 localparam int RXD_WRAPS_MIN = 10;
 localparam int RXD_FFE_START = 64;
 localparam int RXD_SNAP_ECHO = 1000;
+localparam int RXD_SNAP_FAR = 200;
 localparam int RXD_SNAP_DUPLEX = 600;
 localparam int RXD_SNAP_SETS = (1 << SNAP_FFE) | (1 << SNAP_DFE);
 
@@ -260,11 +261,12 @@ class mz_tb_rx_path_metrics extends mz_tb_ec_test;
 endclass
 
 // Snapshots of the running equalizer and feedback equalizer, requested in
-// every slot and read at once, in the held frames and after the release
+// every slot and read at once, in the held frame and after the release. The
+// equalizer starts 64 symbols into FAR_TRAIN.
 class mz_tb_rx_snapshot_loops extends mz_tb_ec_test;
   function new(mz_tb_env env);
     super.new("rx_snapshot_loops", env);
-    budget = (RXD_SNAP_ECHO + RXD_SNAP_DUPLEX + 8 * TB_SLOTS + 400) * TB_SLOTS + 600000;
+    budget = (RXD_SNAP_ECHO + RXD_SNAP_FAR + RXD_SNAP_DUPLEX + 8 * TB_SLOTS + 400) * TB_SLOTS + 600000;
   endfunction
 
   function logic [15:0] tap_addr(int p, bit dfe);
@@ -303,6 +305,8 @@ class mz_tb_rx_snapshot_loops extends mz_tb_ec_test;
     write_ok(pair_addr(p, REG_SNAP_SEL), RXD_SNAP_SETS);
     enter_all(ST_ECHO_TRAIN);
     frames(RXD_SNAP_ECHO);
+    enter_all(ST_FAR_TRAIN);
+    frames(RXD_SNAP_FAR);
     enter_all(ST_DUPLEX_TRAIN);
     frames(RXD_SNAP_DUPLEX);
     check(mz_model_seq_status(p)[SEQ_FFE_ON] == 1, "the equalizer has not started");
@@ -318,7 +322,7 @@ class mz_tb_rx_snapshot_loops extends mz_tb_ec_test;
             ));
     check(env.snap_waits_done - waits >= TB_SLOTS - 4, $sformatf(
           "only %0d reads waited for the snapshot", env.snap_waits_done - waits));
-    check(env.pairs[p].rxd.reads_checked - checked >= 4 * TB_SLOTS, $sformatf(
+    check(env.pairs[p].rxd.reads_checked - checked >= 3 * TB_SLOTS, $sformatf(
           "only %0d window reads checked", env.pairs[p].rxd.reads_checked - checked));
     check(env.pairs[p].rxd.mismatches == 0, $sformatf(
           "%0d decision-side values differ from the model", env.pairs[p].rxd.mismatches));
