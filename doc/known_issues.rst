@@ -229,21 +229,27 @@ Weaknesses found
   specification. No testbench of the project checks them yet.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
-- The top-level testbench does not run the receiver's slicer and decoder
-  yet, so ``MON_PWR_E`` and ``MON_PM_GROWTH`` are not checked and the model's
-  MSE check sees e(n) = 0. The sequencer's export entry (the export bank
-  loaded from the feedback coefficients), the MSE check, the export timeout,
-  and the moves to SWITCHOVER and DATA are in the model and its self-test,
-  but no top-level test reaches them, because they need a far end. The
-  receive half of ``COMMIT_AT_INDEX`` is tested in manual DATA only. The full startup of two
-  instances is not written, as the back-to-back testbench is not on the main
-  branch yet.
+- The top-level testbench runs the decision model on every pair and feeds
+  the sequencer model its e(n), growth, data mode and export flags. With no
+  far end, the export flags stay clear, so ``HOLD_FAR``, ``FAR_ACK``,
+  ``FAR_MARKER``, ``ACK_SENT``, the export counters, the header's acknowledge
+  and the rate load are checked only at their reset values on a single
+  instance. The sequencer's export entry (the export bank loaded from the
+  feedback coefficients), the MSE check, the export timeout, and the moves
+  to SWITCHOVER and DATA are in the model and its self-test, but no
+  top-level test reaches them. The receive half of ``COMMIT_AT_INDEX`` is
+  tested in manual DATA only.
+- ``rx_path_metrics`` sees no tied best state while y(n) is held at zero,
+  only while the noise runs (28 to 51 symbols per pair with seed 1, measured
+  by ``make test``). The ties and wraps it counts are the model's, which the
+  design matches growth by growth and beat by beat, but no internal metric of
+  the design is read.
+- The decision scoreboard cannot check a DFE or FFE read that completes in
+  slots 0 to 10 unless a snapshot holds the set, because the updates with
+  e(n - 1) run in those slots.
 - A read that waits for a snapshot when a pair reset begins cannot be made
   through the single APB port, as with the echo window, so its abort is not
   checked.
-- ``seq_erle`` and ``los_ref_move`` run DUPLEX_TRAIN and DATA with the model
-  given e(n) = 0. Once the decision unit gives a slicer error, these states
-  need the receiver model's e(n) to keep the echo comparisons exact.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter through a channel.
 - The sequencer's timing where the specification leaves a cycle open

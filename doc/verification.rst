@@ -134,7 +134,9 @@ A commit that clears ``MODE.MANUAL``         The sequencer takes over the state 
                                              value after symbol n or after symbol n - 1, an
                                              earlier read that after symbol n - 1.
                                              ``ACK_SENT`` counts from the end of the frame of
-                                             the transmitter's pulse.
+                                             the transmitter's pulse. ``FAR_BITS`` is checked
+                                             once ``HOLD_FAR`` is set, as it has no reset
+                                             value.
 ``CNT_RX_OVERRUN``,                           Not checked in slots 46 and 47 while the
 ``IRQ_STATUS.RX_OVERRUN``,                   reference FIFO is full with no pop in slot 45,
 ``IRQ_SUMMARY``, ``irq_o``                   because the model decides the overrun only in

@@ -786,6 +786,10 @@ class mz_tb_regs;
             known = pr.rxd.reg_at(RXD_REG_FLAGS, rd.frame, rd.slot, RX_DECISION_SLOT,
                                   TB_SLOTS - 1, value, other);
             other_ok = 1;
+
+            // FAR_BITS has no reset value and holds until the first good frame
+            if (!value[0]) value[10:8] = rd.data[10:8];
+            if (!other[0]) other[10:8] = rd.data[10:8];
           end
           REG_CNT_EXPORT_GOOD: begin
             known = pr.rxd.reg_at(RXD_REG_GOOD, rd.frame, rd.slot, RX_DECISION_SLOT,

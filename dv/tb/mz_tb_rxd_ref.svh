@@ -678,7 +678,8 @@ class mz_tb_rxd_ref;
     if (flags_valid) begin
       if (flags_seen.hold_far !== 1'(flags) || flags_seen.far_ack !== 1'(flags >> 1) ||
           flags_seen.far_marker !== 1'(flags >> 2) || flags_seen.locked !== 1'(flags >> 4) ||
-          flags_seen.deframer !== 2'(flags >> 5) || flags_seen.far_bits !== 3'(flags >> 8)) begin
+          flags_seen.deframer !== 2'(flags >> 5) ||
+          ((flags & 1) != 0 && flags_seen.far_bits !== 3'(flags >> 8))) begin
         tb_error($sformatf(
                  "pair %0d frame %0d: export flags %p in slot 47, model EXPORT_STATUS 0x%03h",
                  pair,
