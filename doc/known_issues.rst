@@ -215,9 +215,11 @@ Weaknesses found
   DUPLEX_TRAIN error, which is written in slots 0 to 7 of the first
   DFE_EXPORT frame. The model gives that value when read after the decision
   call of the last DUPLEX_TRAIN frame.
-- The model applies an FFE or DFE window write at once. It is exact for a
-  write that completes in slots 36 to 47, after both sums of the frame. The
-  specification does not say which sum sees a write in slots 11 to 35.
+- The model applies an FFE or DFE window write at once. The testbench hands
+  it over around the decision call by the tap's update and read slots, which
+  is exact except for a write after the tap's update and before its read
+  while the loop runs, where the model's sum adds that frame's step to the
+  written value. The tests write the windows only while the loops hold.
 - The floating-point model leaves out snapshots, so the data-mode MSE figure
   must be measured without them.
 - In ``make synth-reduced`` the monitors' power update is the worst path of

@@ -109,10 +109,6 @@ DFE and FFE windows                          Checked from a reset until the loop
                                              slots 11 to 47, and in slots 0 to 10 while a
                                              snapshot holds the set. Other reads in slots 0
                                              to 10 are not checked.
-DFE and FFE window writes                    A write that completes in slots 0 to 35 of frame
-                                             n reaches the model before its decision call for
-                                             n, so both sums of frame n see it. A later write
-                                             reaches it after that call.
 ``SEQ_CTRL.ENABLE`` written in frame n       The pair leaves IDLE for SILENCE at the end of
                                              frame n + 1, because the sequencer decides on
                                              the value in force in the frame that ends
@@ -294,7 +290,11 @@ in that cycle, unless a beat leaves in the same cycle. Each overrun raises
 ``CNT_RX_OVERRUN`` and ``IRQ_STATUS.RX_OVERRUN`` in the register reference.
 FFE and DFE window reads of a frame are compared with the model's taps after
 the decision call of that frame. A read in slots 0 to 10 of a set held by a
-snapshot is compared at once with the taps of the call before.
+snapshot is compared at once with the taps of the call before. A window
+write reaches the model before the decision call of its frame if it
+completes before the slot in which the sum reads its tap, and again after
+the call, in slot order with the reads and the export bus, if it completes
+in or after the slot of the tap's update.
 
 The sequencer model takes the decision model's results of symbol n at the
 boundary that ends frame n: e(n), the data mode and its first symbol, the

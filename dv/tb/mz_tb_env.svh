@@ -350,7 +350,7 @@ class mz_tb_env;
 
     // Run the decision side with the sequencer's equalizer start and the
     // snapshots in force
-    pr.rxd.model_symbol(frame, mz_model_seq_status(p)[SEQ_FFE_ON],
+    pr.rxd.model_symbol(frame, mz_model_seq_status(p) [SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);
     if (pr.rxd.overrun_now) pr.raise(IRQ_RX_OVERRUN, CNT_RX_OVERRUN);
@@ -509,10 +509,10 @@ class mz_tb_env;
       flags    = 0;
     end
     mz_model_seq_symbol(p, int'(regs.role_act), int'(pr.manual_act), int'(manual_next), forced,
-                        pr.rx.last_dg0, pr.rx.last_res0, pr.rxd.e,
-                        pr.rxd.growth_before_valid, pr.rxd.growth_before, int'(rx_first), int'(rx_data), flags & 1,
-                        (flags >> 1) & 1, (flags >> 2) & 1, int'(pr.ack_sent),
-                        int'(tx_data_sent), new_state, events);
+                        pr.rx.last_dg0, pr.rx.last_res0, pr.rxd.e, pr.rxd.growth_before_valid,
+                        pr.rxd.growth_before, int'(rx_first), int'(rx_data), flags & 1,
+                        (flags >> 1) & 1, (flags >> 2) & 1, int'(pr.ack_sent), int'(tx_data_sent),
+                        new_state, events);
     pr.seq_symbols++;
     for (int m = 0; m < MONITORS; m++) pr.mon_rec[frame][m] = mz_model_seq_monitor(p, m);
     pr.energy_rec[frame] = mz_model_seq_status(p) >> SEQ_ENERGY & 1;

@@ -225,6 +225,13 @@ class mz_tb_pair_ref;
       if (offset == REG_SNAP_SEL || offset inside {[REG_RX_FFE_REF : REG_RX_TIMING]}) continue;
       mz_model_seq_set(pair, int'(offset), seq_act[offset]);
     end
+
+    // Receiver settings in force
+    mz_model_rxd_set_ffe(pair, int'(seq_act[REG_RX_FFE_CTRL][4:0]), sext24(
+                         seq_act[REG_RX_FFE_REF][23:0]), int'(seq_act[REG_RX_FFE_CTRL][12:8]));
+    mz_model_rxd_set_dfe(pair, int'(seq_act[REG_RX_DFE_CTRL][4:0]));
+    mz_model_rxd_set_timing(pair, int'(seq_act[REG_RX_TIMING][4:0]),
+                            int'(seq_act[REG_RX_TIMING][12:8]), int'(seq_act[REG_RX_TIMING][16]));
   endfunction
 
   // SEQ_CTRL into the model at the boundary after its write

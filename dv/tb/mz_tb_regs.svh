@@ -490,8 +490,9 @@ class mz_tb_regs;
       return;
     end
     if (!exp_err && addr >= PAIR_STRIDE && decision_window_read(addr, rdata)) return;
-    if (!exp_err && addr >= PAIR_STRIDE && deferred(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE))
-    begin
+    if (!exp_err && addr >= PAIR_STRIDE && deferred(
+            int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE
+        )) begin
       seq_read_later(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE, rdata);
       return;
     end
@@ -783,8 +784,8 @@ class mz_tb_regs;
             other_ok = 1;
           end
           REG_EXPORT_STATUS: begin
-            known = pr.rxd.reg_at(RXD_REG_FLAGS, rd.frame, rd.slot, RX_DECISION_SLOT,
-                                  TB_SLOTS - 1, value, other);
+            known = pr.rxd.reg_at(RXD_REG_FLAGS, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
             other_ok = 1;
 
             // FAR_BITS has no reset value and holds until the first good frame
@@ -792,13 +793,13 @@ class mz_tb_regs;
             if (!other[0]) other[10:8] = rd.data[10:8];
           end
           REG_CNT_EXPORT_GOOD: begin
-            known = pr.rxd.reg_at(RXD_REG_GOOD, rd.frame, rd.slot, RX_DECISION_SLOT,
-                                  TB_SLOTS - 1, value, other);
+            known = pr.rxd.reg_at(RXD_REG_GOOD, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
             other_ok = 1;
           end
           REG_CNT_EXPORT_BAD: begin
-            known = pr.rxd.reg_at(RXD_REG_BAD, rd.frame, rd.slot, RX_DECISION_SLOT,
-                                  TB_SLOTS - 1, value, other);
+            known = pr.rxd.reg_at(RXD_REG_BAD, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
             other_ok = 1;
           end
           default: known = 0;

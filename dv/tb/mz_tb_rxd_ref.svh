@@ -92,7 +92,12 @@ localparam int unsigned RXD_BACKLOG_LIMIT = 3;
 localparam int unsigned RXD_EVENT_GOOD = 1;
 localparam int unsigned RXD_EVENT_BAD = 2;
 localparam int unsigned RXD_EVENT_RATE = 4;
-localparam int unsigned RXD_WRITE_LATE_SLOT = 36;
+localparam int RXD_FFE_UPDATE_SLOT = 3;
+localparam int RXD_FFE_UPDATE_TAPS = 4;
+localparam int RXD_FFE_READ_SLOT = 26;
+localparam int RXD_DFE_UPDATE_TAPS = 8;
+localparam int RXD_DFE_READ_SLOT = 8;
+localparam int RXD_DFE_READ_TAPS = 4;
 localparam int unsigned RXD_FLAG_ACK_SENT = 3;
 localparam int unsigned RXD_REG_FRAMES = 64;
 
@@ -493,20 +498,37 @@ class mz_tb_rxd_ref;
     writes.push_back(wr);
   endfunction
 
-  // Hand the queued writes of a frame to the model, before or after its call
-  function void apply_writes(longint unsigned frame, bit late);
+  // Slots of frame n in which a tap takes its update with e(n - 1) and is
+  // read for z(n) or S(n)
+  static function int update_slot(bit dfe, int tap);
+    return dfe ? (tap - 1) / RXD_DFE_UPDATE_TAPS : RXD_FFE_UPDATE_SLOT + tap / RXD_FFE_UPDATE_TAPS;
+  endfunction
+
+  static function int read_slot(bit dfe, int tap);
+    return dfe ? RXD_DFE_READ_SLOT + (tap - 1) / RXD_DFE_READ_TAPS : RXD_FFE_READ_SLOT - tap / 2;
+  endfunction
+
+  // Hand the queued writes of a frame to the model before its call. A write
+  // before the tap's read slot goes in now, so the sum sees it. A write in or
+  // after the tap's update slot goes in again after the call, in slot order,
+  // because it replaces the updated value. The model cannot give a sum that
+  // sees a write made after the update of a running loop, so tests write the
+  // windows only where the loop holds or after slot 35.
+  function void apply_early_writes(longint unsigned frame);
     mz_tb_rxd_read_t keep[$];
     foreach (writes[i]) begin
       mz_tb_rxd_read_t wr = writes[i];
-      if (wr.frame == frame && (wr.slot >= RXD_WRITE_LATE_SLOT) != late) begin
-        keep.push_back(wr);
-        continue;
-      end
-      if (wr.dfe) mz_model_rxd_write_dfe(pair, wr.tap, int'(wr.data));
-      else mz_model_rxd_write_ffe(pair, wr.tap, int'(wr.data));
-      writes_applied++;
+      bit current = wr.frame == frame;
+      if (!current || wr.slot < read_slot(wr.dfe, wr.tap)) write_model(wr);
+      if (current && wr.slot >= update_slot(wr.dfe, wr.tap)) keep.push_back(wr);
     end
     writes = keep;
+  endfunction
+
+  function void write_model(mz_tb_rxd_read_t wr);
+    if (wr.dfe) mz_model_rxd_write_dfe(pair, wr.tap, int'(wr.data));
+    else mz_model_rxd_write_ffe(pair, wr.tap, int'(wr.data));
+    writes_applied++;
   endfunction
 
   // Decision call of frame n, in slot 47 right after the receive call
@@ -518,8 +540,7 @@ class mz_tb_rxd_ref;
     mz_tb_rxd_regs_t regs_now;
     if (!enabled) return;
 
-    // Writes before slot 36 reach both sums of their frame, later ones the next frame
-    apply_writes(frame, 0);
+    apply_early_writes(frame);
     mz_model_rxd_symbol(pair, int'(ffe_on), int'(snap_ffe), int'(snap_dfe), rx_bits, z, y, a, e,
                         xf0, xf1, theta, integ, rx_data);
     data_index = mz_model_rxd_data_index(pair);
@@ -569,7 +590,7 @@ class mz_tb_rxd_ref;
     pop_at_entry = 0;
 
     // Phase word of this frame and the words that waited for it
-    phase_of[frame]  = PHASE_W'(theta >>> 16);
+    phase_of[frame] = PHASE_W'(theta >>> 16);
     if (phase_of.exists(frame - 2)) phase_of.delete(frame - 2);
     foreach (phase_seen[i]) begin
       longint unsigned from = phase_seen[i].slot >= RXD_PHASE_SLOT ? phase_seen[i].frame :
@@ -594,22 +615,24 @@ class mz_tb_rxd_ref;
     regs_of[frame] = regs_now;
     if (regs_of.exists(frame - RXD_REG_FRAMES)) regs_of.delete(frame - RXD_REG_FRAMES);
 
-    // Window reads of this frame return the taps that formed z(n) and y(n)
-    foreach (reads[i]) begin
-      mz_tb_rxd_read_t rd = reads[i];
-      logic [31:0] want;
-      if (rd.frame != frame) begin
-        if (rd.frame > frame) keep.push_back(rd);
-        continue;
+    // Window reads and late writes of this frame in slot order, with the
+    // export bus of slot 46 in its place; a read sees the writes of earlier slots
+    for (int s = 0; s < TB_SLOTS; s++) begin
+      foreach (reads[i]) begin
+        if (reads[i].frame == frame && reads[i].slot == s) begin
+          compare_read(reads[i].dfe, reads[i].tap, reads[i].frame, reads[i].slot, reads[i].data);
+        end
       end
-      compare_read(rd.dfe, rd.tap, rd.frame, rd.slot, rd.data);
+      if (s == RXD_EXPORT_SLOT) check_export(frame);
+      foreach (writes[i])
+      if (writes[i].frame == frame && writes[i].slot == s) write_model(writes[i]);
     end
+    foreach (reads[i]) if (reads[i].frame > frame) keep.push_back(reads[i]);
     reads = keep;
-    apply_writes(frame, 1);
+    writes.delete();
   endfunction
 
-  function void compare_read(bit dfe, int tap, longint unsigned frame, int slot,
-                             logic [31:0] data);
+  function void compare_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data);
     logic [31:0] want = dfe ? 32'(mz_model_rxd_dfe(pair, tap)) : 32'(mz_model_rxd_ffe(pair, tap));
     reads_checked++;
     if (data !== want) begin
@@ -630,8 +653,8 @@ class mz_tb_rxd_ref;
   // read after last_slot sees its own frame's value, an earlier one that of
   // the frame before, and one in first_slot to last_slot either. Before the
   // first modelled frame it is the reset value.
-  function bit reg_at(mz_tb_rxd_reg_e which, longint unsigned frame, int slot, int first_slot, int last_slot,
-                      output logic [31:0] value, output logic [31:0] other);
+  function bit reg_at(mz_tb_rxd_reg_e which, longint unsigned frame, int slot, int first_slot,
+                      int last_slot, output logic [31:0] value, output logic [31:0] other);
     logic [31:0] now_value = '0;
     logic [31:0] previous = '0;
     if (regs_of.exists(frame)) now_value = reg_field(regs_of[frame], which);
@@ -689,26 +712,28 @@ class mz_tb_rxd_ref;
                  ));
       end
     end
-    if (export_valid) begin
-      for (int k = 1; k <= DFE_TAPS; k++) begin
-        if (int'(export_seen[k-1]) != mz_model_rxd_export_tap(pair, k)) begin
-          tb_error($sformatf(
-                   "pair %0d frame %0d: export bus tap %0d is %0d, model %0d",
-                   pair,
-                   frame,
-                   k,
-                   export_seen[k-1],
-                   mz_model_rxd_export_tap(
-                       pair, k
-                   )
-                   ));
-          break;
-        end
-      end
-    end
     status_valid = 0;
     flags_valid  = 0;
+  endfunction
+
+  function void check_export(longint unsigned frame);
+    if (!export_valid) return;
     export_valid = 0;
+    for (int k = 1; k <= DFE_TAPS; k++) begin
+      if (int'(export_seen[k-1]) != mz_model_rxd_export_tap(pair, k)) begin
+        tb_error($sformatf(
+                 "pair %0d frame %0d: export bus tap %0d is %0d, model %0d",
+                 pair,
+                 frame,
+                 k,
+                 export_seen[k-1],
+                 mz_model_rxd_export_tap(
+                     pair, k
+                 )
+                 ));
+        break;
+      end
+    end
   endfunction
 
   function void report();

@@ -141,9 +141,10 @@ class mz_tb_rx_payload_backpressure extends mz_tb_ec_test;
     hold_sinks(RXD_FIFO_DEPTH);
     for (int p = 0; p < TB_PAIRS; p++) begin
       mz_tb_rxd_ref rxd = env.pairs[p].rxd;
-      check(rxd.fifo_level == RXD_FIFO_DEPTH, $sformatf(
-            "pair %0d: %0d beats in the FIFO after %0d held frames", p, rxd.fifo_level,
-            RXD_FIFO_DEPTH));
+      check(
+          rxd.fifo_level == RXD_FIFO_DEPTH, $sformatf(
+          "pair %0d: %0d beats in the FIFO after %0d held frames", p, rxd.fifo_level, RXD_FIFO_DEPTH
+          ));
       check(rxd.overruns == 0, $sformatf("pair %0d: %0d overruns at the depth", p, rxd.overruns));
     end
     release_sinks();
@@ -185,9 +186,9 @@ class mz_tb_rx_payload_backpressure extends mz_tb_ec_test;
               ));
       check(rxd.mismatches == 0, $sformatf(
             "pair %0d: %0d decision-side values differ from the model", p, rxd.mismatches));
-      check(rxd.compared[RXD_STREAM_BEAT] + RXD_FIFO_DEPTH + RXD_OVER_HOLD >=
-                3 * RXD_DATA_RUN - 48, $sformatf(
-            "pair %0d: only %0d payload beats compared", p, rxd.compared[RXD_STREAM_BEAT]));
+      check(rxd.compared[RXD_STREAM_BEAT] + RXD_FIFO_DEPTH + RXD_OVER_HOLD >= 3 * RXD_DATA_RUN - 48,
+            $sformatf("pair %0d: only %0d payload beats compared", p, rxd.compared[RXD_STREAM_BEAT]
+            ));
     end
   endtask
 endclass
@@ -206,7 +207,7 @@ class mz_tb_rx_path_metrics extends mz_tb_ec_test;
   endfunction
 
   task body();
-    longint unsigned acs[TB_PAIRS];
+    longint unsigned acs [TB_PAIRS];
     longint unsigned best[TB_PAIRS];
 
     ec_start("short");
@@ -216,8 +217,8 @@ class mz_tb_rx_path_metrics extends mz_tb_ec_test;
       set_rate(p, 3 + p, 3 + p);
     end
     enter_all(ST_DATA);
-    tb_info($sformatf("DATA with y at zero from frame %0d for %0d symbols", state_frame[0],
-                      RXD_TIE_SYMBOLS));
+    tb_info($sformatf(
+            "DATA with y at zero from frame %0d for %0d symbols", state_frame[0], RXD_TIE_SYMBOLS));
     frames(RXD_TIE_SYMBOLS);
     for (int p = 0; p < TB_PAIRS; p++) begin
       acs[p]  = env.pairs[p].rxd.acs_ties;
@@ -247,8 +248,8 @@ class mz_tb_rx_path_metrics extends mz_tb_ec_test;
               wraps
               ));
       check(rxd.compared[RXD_STREAM_GROWTH] + RXD_BACKLOG_LIMIT >= symbols + RXD_TIE_SYMBOLS,
-            $sformatf("pair %0d: only %0d metric growths compared", p,
-                      rxd.compared[RXD_STREAM_GROWTH]));
+            $sformatf(
+            "pair %0d: only %0d metric growths compared", p, rxd.compared[RXD_STREAM_GROWTH]));
       check(rxd.acs_ties >= RXD_ACS_TIES_MIN, $sformatf(
             "pair %0d: only %0d tied add-compare-selects", p, rxd.acs_ties));
       check(rxd.best_tie_symbols >= RXD_BEST_TIES_MIN, $sformatf(
@@ -299,8 +300,8 @@ class mz_tb_rx_snapshot_loops extends mz_tb_ec_test;
     ec_start("short");
     for (int q = 0; q < TB_PAIRS; q++) begin
       configure(q, 'h2000);
-      write_ok(pair_addr(q, REG_RX_FFE_CTRL), RXD_FFE_START << 16 |
-               env.pairs[q].seq_stage[REG_RX_FFE_CTRL][15:0]);
+      write_ok(pair_addr(q, REG_RX_FFE_CTRL),
+               RXD_FFE_START << 16 | env.pairs[q].seq_stage[REG_RX_FFE_CTRL][15:0]);
     end
     write_ok(pair_addr(p, REG_SNAP_SEL), RXD_SNAP_SETS);
     enter_all(ST_ECHO_TRAIN);
@@ -309,10 +310,10 @@ class mz_tb_rx_snapshot_loops extends mz_tb_ec_test;
     frames(RXD_SNAP_FAR);
     enter_all(ST_DUPLEX_TRAIN);
     frames(RXD_SNAP_DUPLEX);
-    check(mz_model_seq_status(p)[SEQ_FFE_ON] == 1, "the equalizer has not started");
+    check(mz_model_seq_status(p) [SEQ_FFE_ON] == 1, "the equalizer has not started");
 
     tb_info("snapshot of the FFE and DFE sets requested in every slot, read at once");
-    waits = env.snap_waits_done;
+    waits   = env.snap_waits_done;
     checked = env.pairs[p].rxd.reads_checked;
     for (int s = 0; s < TB_SLOTS; s++) request_and_read(p, s);
     tb_info($sformatf(
