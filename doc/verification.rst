@@ -126,6 +126,8 @@ A commit that clears ``MODE.MANUAL``         The sequencer takes over the state 
                                              before
 ``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
                                              before
+Sequencer, monitor and decision-side         Not checked in the frame of a
+registers                                    ``PAIR_CMD.RESET`` write, before or after it
 ``EXPORT_STATUS``, ``CNT_EXPORT_*``          A read in slots 39 to 47 of frame n returns the
                                              value after symbol n or after symbol n - 1, an
                                              earlier read that after symbol n - 1.

@@ -625,6 +625,7 @@ class mz_tb_regs;
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
     if (data[CMD_RESET]) begin
+      drop_seq_reads(p);
       pr.pair_reset(frame);
       return;
     end
@@ -722,6 +723,16 @@ class mz_tb_regs;
     longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
     if (from < pr.seq_first_frame || f == 0 || !pr.energy_rec.exists(from)) return 0;
     return pr.energy_rec[from];
+  endfunction
+
+  // A pair reset clears the records that the reads of its frame wait for
+  function void drop_seq_reads(int p);
+    seq_read_t keep[$];
+    foreach (seq_reads[i]) begin
+      if (seq_reads[i].pair == p && seq_reads[i].frame == frame) seq_reads_unchecked++;
+      else keep.push_back(seq_reads[i]);
+    end
+    seq_reads = keep;
   endfunction
 
   // Check the queued reads whose frames have ended
