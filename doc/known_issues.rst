@@ -56,53 +56,30 @@ Layout (``make pnr``)                        Not built. Only synthesis has been 
 Tests that fail
 ---------------
 
-These tests fail against the present design, each for a unit or register
-that is specified but not built. They are listed in
+These top-level tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing.
+failing. Each was read against the specification, which decides that the
+design differs.
 
-============================== =============================================Test                           Reason
-============================== ====================================================
-``seq_regs``                   The sequencer, monitor, receiver and export
-                               registers are not mapped.
-``seq_silence``                The sequencer is not built, so a pair stays in IDLE
-                               with ``SEQ_CTRL.ENABLE`` set.
-``seq_slave_onset``            No onset detection, and the registers are not
-                               mapped.
-``seq_erle``                   No ERLE check, and the monitors are not mapped.
-``snap_reads``                 Snapshots are not built, and the FFE and DFE windows
-                               answer with an error.
-``coef_resets``                The FFE and DFE windows answer with an error outside
-                               a reset.
-``los_ref_move``               Loss of signal is not built, so the pair stays in
-                               DATA and the timing reference does not move.
-``rx_commit_index``            The receive DATA counter and the receive half of
-                               ``COMMIT_AT_INDEX`` are not built.
-``tx_training_export``         The segment guard is not built, so the echo
-                               canceller updates during the first ``SEQ_GUARD``
-                               symbols of a manual ECHO_TRAIN.
-``ec_erle_short``,             ``SEQ_GUARD`` is not mapped, and the tests set it to
-``ec_erle_medium``,            zero.
-``ec_erle_long``,
-``ec_silent_p_zero``,
-``ec_leak_edges``,
-``ec_counters``, ``ec_window``
-============================== ====================================================
-=======
-Failing tests
--------------
-
-======================== ==========================================================
-Test                     Reason
-======================== ==========================================================
-``rx_decision_echo``     The equalizer, timing loop and decision unit are shells
-                         whose outputs are zero. The decision scoreboard sees no z,
-                         decision, error, filtered-symbol or growth pulse, a phase
-                         word of zero where the model's Theta has moved, no receive
-                         beat, and the FFE and DFE windows answer with an error. The
-                         echo estimates then differ from the model too, because the
-                         model's decision deltas use its own e(n).
-======================== ==========================================================
+========================= ==========================================================
+Test                      Stimulus, expected and seen
+========================= ==========================================================
+``reset_mid_traffic``,    ``PAIR_CMD.RESET`` written while the pair's timing loop
+``adc_fifo_errors``,      has moved the phase word (for example pair 2 of
+``pll_ref_failover``      ``reset_mid_traffic`` with seed 1, reset written in frame
+                          314 slot 11). Expected: ``pll_phase_o`` zero from the
+                          first cycle of the reset, as every other output of the
+                          pair but the DAC port. Seen: the old word (``0xff33``) in
+                          that first cycle, zero from the next.
+``snap_reads``,           Random feedback taps written through the window in IDLE,
+``coef_resets``           where the loops hold (``snap_reads``, seed 1, tap 46
+                          written in slot 19 of frame 29, the slot in which the sum
+                          reads taps 45 to 48). Expected: S(29) without the write.
+                          Seen: y(29) differs from the model by exactly b_46, so
+                          the write is part of S(29). ``coef_resets`` shows y(n)
+                          apart from the model after such writes too, and was not
+                          traced further.
+========================= ==========================================================
 
 Targets not met
 ---------------
