@@ -11,45 +11,15 @@ Features not yet built
 ============================================ ===================================================
 Item                                         Reason and present behaviour
 ============================================ ===================================================
-Equalizer and timing loop                    Specified in the receiver specification, not built.
-                                             ``pll_phase_o`` stays zero, and the echo canceller's
-                                             filtered symbols are tied to zero.
-Decision unit (feedback equalizer, slicers,  Specified, not built. The receive payload port
-export receiver, receive payload FIFO)       stays idle, and the
-                                             slicer error into the step control is tied to zero,
-                                             so the decision-directed echo update (full-duplex
-                                             states) writes unchanged coefficients.
-Trellis decoder in the top level             The decoder is built and passes its unit testbench,
-                                             but it is not yet instantiated in the decision unit.
-FFE and DFE windows                          Mapped and passed to the receiver and decision unit,
-                                             which answer them once they are built. Until then
-                                             an access to them waits without end.
-Sequencer, snapshots and monitors            Built and checked by the unit's assertions only.
-                                             No top-level test drives a pair through the
-                                             sequence yet.
-                                             ``pll_phase_o`` stays zero, the FFE window answers
-                                             with an error, and the echo canceller's filtered
-                                             symbols are tied to zero.
-Decision unit at the top level               Built with the trellis decoder inside it, but the
-                                             equalizer gives it no z(n), so no top-level test
-                                             reaches it and its outputs stay idle. Until the
-                                             model and the top-level tests cover it, its
-                                             arithmetic has been checked only against a
-                                             throwaway harness and its bound checkers. The
+Decision unit at the top level               Built with the trellis decoder inside it. The
                                              control unit does not yet open the DFE window, take
                                              ``RX_DATA_INDEX`` for the indexed commit, or load
                                              ``RATE.RX_BITS`` on the rate-load event.
-Sequencer, snapshots and monitors            Specified in the startup specification, not built.
-                                             With ``MODE.MANUAL`` clear a pair stays in IDLE, so
-                                             every state is set through ``MODE.MANUAL``. The
-                                             export acknowledge is zero. ``SNAP_REQ`` and
-                                             ``SNAP_RELEASE`` are accepted and have no effect.
-                                             The sequencer, monitor, timing, FFE, DFE and export
-                                             status registers are not mapped.
-Receive half of ``COMMIT_AT_INDEX``          Needs the receive DATA counter, so it stays pending
-                                             until a ``COMMIT`` or a reset.
-Loss of far-end signal                       Needs the receiver. The timing reference therefore
-                                             moves only on a pair reset or FAIL.
+Sequencer, snapshots and monitors            Built. The back-to-back startup tests drive the
+                                             sequencer from IDLE to DFE_EXPORT, and every state
+                                             change agrees with the sequencer model. Snapshots
+                                             and the loss of far-end signal are not yet reached
+                                             by a top-level test.
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
@@ -87,18 +57,31 @@ Targets not met
 ================================== ========================= ===================================
 Target                             Best figure               Reason
 ================================== ========================= ===================================
-96 MHz at the slow corner,         -2.17 ns worst setup      Measured by ``make synth`` with
-full design                        slack (synthesis           wire loads estimated for the whole
-                                   estimate); -1.99 ns in     die. Two rounds of pipelining
-                                   one intermediate run       (index commit, counters,
-                                                              reciprocal operands, echo row
-                                                              control, DC update) brought it from
-                                                              -3.23 ns. The worst path left is
-                                                              the echo lane's first multiply
-                                                              stage behind the per-lane clear
-                                                              gating. The frame timer's slot
-                                                              still fans out to all pairs from
-                                                              one flop.
+96 MHz at the slow corner,         -1.31 ns worst setup      Measured by ``make synth``, with
+full design                        slack (synthesis          wire loads estimated for the whole
+                                   estimate); -2.24 ns in    die, on the design without the
+                                   the last run              decision unit and the sequencer,
+                                                             which add area and paths. The
+                                                             one-pair build meets the clock with
+                                                             0.23 ns to spare
+                                                             (``make synth-reduced``). In the
+                                                             last full run the worst path takes
+                                                             13.10 ns, of which 7.44 ns are cell
+                                                             delay and 5.67 ns the wire-load
+                                                             estimate. Every multiply starts at
+                                                             flops, and the first multiply
+                                                             stages of the echo lanes and the
+                                                             step control end in carry-save
+                                                             rows. The worst paths left are
+                                                             single carry-propagate additions:
+                                                             the echo lane's product and
+                                                             accumulation, the reciprocal's
+                                                             final shift, and the receiver's DC
+                                                             removal, which reads its shift from
+                                                             the control unit's registers across
+                                                             the unit boundary. The figure moves
+                                                             by up to 0.9 ns between runs of
+                                                             nearly the same design.
 Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
                                    branch                     is not yet in CI because not every
                                                               unit runs at the top level. The test
@@ -136,10 +119,69 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
 ``b2b_postcursor``        DFE_EXPORT. Expected: b_1 and ``MON_PWR_E`` near the float
                           model's. Seen: the DFE window and ``MON_PWR_E`` answer
                           with PSLVERR.
+``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
+``b2b_l1_*``,             pair in DATA with no FAIL. Seen: the design agrees with
+``b2b_los_*``,            the model in every compared value (x, dg, residual, z,
+``b2b_l2_rate``,          y, a, e, xf and ``pll_phase_o`` on pairs 0 and 1 of both
+``b2b_uc1``, ``b2b_uc4``  chips, 13,015 symbols each) and in every state change
+                          up to DFE_EXPORT (master frame 8,438, slave 8,467 and
+                          8,468). There no end finds an export frame, in the
+                          design or in the model, so every pair stays in
+                          DFE_EXPORT and the test ends without DATA. The fault is
+                          in the bring-up settings or the model, not the design
+                          (see the weaknesses). The later tests stop where the
+                          startup does, so their drops, the loss detection, the
+                          reference move, the rate change and the use cases are
+                          not reached.
 ========================= ==========================================================
 
 Weaknesses found
 ----------------
+
+- In the back-to-back startup the model itself does not reach DATA, and
+  the design follows it exactly. With the reference tap alone, 32 % of the
+  slave model's 2-PAM decisions in FAR_TRAIN disagree with the master's
+  training symbols (seed 1, best lag 33 symbols, measured by a probe that
+  is not kept). After the equalizer and feedback equalizer start, the
+  agreement falls to about 57 % of symbols, while the monitor's slicer MSE
+  stays near -14 dB and reaches -16.5 to -20.5 dB at the end of
+  DUPLEX_TRAIN. No export frame is then found, and the deframer stays in
+  SEARCH for the whole of DFE_EXPORT. The same happens with the timing loop
+  stopped (``+NO_TIMING``), with ``RX_FFE_CTRL.MU_SHIFT`` 10 or 14 and with
+  seed 2 on segments of 1,500, 1,500 and 1,000 symbols. The likely cause is a closed 2-PAM eye at the start of the
+  decision-directed training with the bring-up's reference tap, so the
+  bring-up settings must be worked out on the model alone before the
+  startup tests can pass.
+- The ERLE check of the startup specification compares the monitors
+  ``MON_PWR_D`` and ``MON_PWR_R``. In the back-to-back short loop without
+  NEXT, the model's monitors give only 6.5 to 6.8 dB after the slave's
+  3,000-symbol final echo training (0.1 to 3.4 dB with NEXT and 2,000
+  symbols), far below the 45 dB of the reset value of ``SEQ_ERLE_MIN``. The
+  startup tests set ``SEQ_ERLE_MIN`` to 1 and ``SEQ_MSE_MAX`` to -12 dB, so
+  these two checks are not tested against their reset values.
+- A marker with more than 16 errors is not found, and the specification
+  gives no second marker, so the receiving end never enters data mode and
+  fails with cause 4 while the far end is already in DATA. The L1 tests
+  therefore give the marker 12 errors and do not drop it whole.
+- The drop tests take the far end's symbols from the model's transmitter,
+  so only pairs 0 and 1 are dropped, and the drop window assumes a loop
+  delay of four symbols, where the measured lag from the far end's symbol
+  to the model's decision is 33 symbols. The frame burst of 24 symbols and
+  the marker's spread leave room for either reading, but the window has
+  not been seen to hit the intended symbols, because no frame is found.
+- The rate change test (``b2b_l2_rate``) and use cases 1 and 4
+  (``b2b_uc1``, ``b2b_uc4``) are written but have never reached DATA, so
+  their checks after the startup have not run. Use case 4 reads only the
+  first 16 echo taps of each phase of the snapshot, and it does not check
+  the beats of the pair that changes, whose far end is not in the model.
+- Use case 1 runs 2,000 DATA symbols in CI. The required 40,000 symbols
+  (``+FULL``) would take about 10 minutes of one core on their own, beyond
+  the CI budget. Its MSE has not been measured, because the link does not
+  come up, and it runs without NEXT unless ``+NEXT`` is given.
+- A full startup test runs about 12,000 frames, about 3 minutes of one
+  core when the machine is idle, and the loss tests nearly twice that once
+  the link comes up. Fourteen such tests, each run twice, add about
+  85 core-minutes to ``make test``.
 
 - The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
   FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
@@ -158,9 +200,17 @@ Weaknesses found
   shaper no longer clips, and every figure stays 1.0 to 2.9 dB below the
   generator's least-squares bound, which includes the noise (Verification,
   section Measured ERLE).
-- One echo canceller is about 89,000 cells per pair (``make synth``), well
+- One echo canceller is about 112,000 cells per pair (``make synth``), well
   above the plan's estimate of 50,000, so the layout must run at reduced
-  ``LANES``.
+  ``LANES``. The carry-save rows of the lane products account for about
+  24,000 of them.
+- The transmitter's acknowledge pulse, export bank load and deframer write
+  are asserted in the transmitter checker. It has not been checked which
+  tests reach an export frame with the acknowledge set or a deframer write,
+  so those assertions may not yet have seen a real case.
+- An echo-window access is taken in the slot that equals its row. This
+  compare of the shared slot count enables the access registers and is left
+  in place, because the row comes with the request.
 - An echo-window access that is waiting when a pair reset begins is aborted
   by a path that cannot be reached through the single APB port, so it is
   checked only by the unit testbench's reset tests.
@@ -261,7 +311,6 @@ Weaknesses found
   and long loops are then too weak for error-free 16-PAM, so their
   data tests can fail on the payload check even with a correct design. The
   NEXT tables of the long loop are only 19 to 23 dB below its channel.
-  decision unit and the sequencer. The sequencer is not built.
 - A window read of the DFE coefficients completes at once, also while a
   snapshot of them is requested but not yet in force. The wait that the
   startup specification gives for such a read must come from the control
