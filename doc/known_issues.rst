@@ -269,8 +269,7 @@ Weaknesses found
   top-level test reaches them. The receive half of ``COMMIT_AT_INDEX`` is
   tested in manual DATA only.
 - ``rx_path_metrics`` sees no tied best state while y(n) is held at zero,
-  only while the noise runs (28 to 51 symbols per pair with seed 1, measured
-  by ``make test``). The ties and wraps it counts are the model's, which the
+  only while the noise runs. The ties and wraps it counts are the model's, which the
   design matches growth by growth and beat by beat, but no internal metric of
   the design is read.
 - The decision scoreboard cannot check a DFE or FFE read that completes in
