@@ -49,6 +49,12 @@ Test                      Stimulus, expected and seen
                           the write is part of S(29). ``coef_resets`` shows y(n)
                           apart from the model after such writes too, and was not
                           traced further.
+``seq_regs``              Seed 5, a global reset in mid-test. Expected by the
+                          model: ``SEQ_STATUS.ENERGY`` set in a read in slot 45 of
+                          frame 3. Seen: clear. The test fails the same way without
+                          the decision references, and it is not yet decided
+                          whether the design or the testbench's reading of the
+                          monitor update is wrong.
 ========================= ==========================================================
 
 Targets not met
