@@ -81,11 +81,10 @@ class mz_tb_pair_ref;
   // Transmitter formulas
   mz_tb_tx_ref tx;
 
-  // Receive side: samples drained in this frame and the scoreboards; the
-  // decision side runs only in tests that ask for it
+  // Receive side: samples drained in this frame and the scoreboards
   mz_tb_rx_ref rx;
   mz_tb_rxd_ref rxd;
-  bit rxd_on;
+  bit rxd_on = 1;
   int d1;
   int d0;
 
@@ -118,6 +117,9 @@ class mz_tb_pair_ref;
   longint unsigned rx_data_frame;
   bit growth_seen;
   bit export_seen;
+  // Acknowledge bit of the export frame being sent, and ACK_SENT
+  bit header_ack;
+  bit ack_sent;
   bit timing_clear_rec[longint unsigned];
   bit timing_zero;
   longint unsigned seq_symbols;
@@ -234,6 +236,13 @@ class mz_tb_pair_ref;
       if (offset == REG_SNAP_SEL || offset inside {[REG_RX_FFE_REF : REG_RX_TIMING]}) continue;
       mz_model_seq_set(pair, int'(offset), seq_act[offset]);
     end
+
+    // Receiver settings in force
+    mz_model_rxd_set_ffe(pair, int'(seq_act[REG_RX_FFE_CTRL][4:0]), sext24(
+                         seq_act[REG_RX_FFE_REF][23:0]), int'(seq_act[REG_RX_FFE_CTRL][12:8]));
+    mz_model_rxd_set_dfe(pair, int'(seq_act[REG_RX_DFE_CTRL][4:0]));
+    mz_model_rxd_set_timing(pair, int'(seq_act[REG_RX_TIMING][4:0]),
+                            int'(seq_act[REG_RX_TIMING][12:8]), int'(seq_act[REG_RX_TIMING][16]));
   endfunction
 
   // SEQ_CTRL into the model at the boundary after its write
@@ -336,6 +345,8 @@ class mz_tb_pair_ref;
     timing_zero = 1;
     growth_seen = 0;
     export_seen = 0;
+    header_ack = 0;
+    ack_sent = 0;
     snap_sets = '0;
     snap_req_pend = 0;
     snap_rel_pend = 0;

@@ -112,7 +112,10 @@ class mz_tb_regs;
           mask[STATUS_TX_DATA] = 0;
         end
       end
-      REG_IRQ_STATUS: value = 32'(pr.irq_status);
+      REG_IRQ_STATUS: begin
+        value = 32'(pr.irq_status);
+        if (pr.rxd.overrun_open(slot)) mask[IRQ_RX_OVERRUN] = 0;
+      end
       REG_IRQ_ENABLE: value = 32'(pr.irq_enable);
       REG_TX_DATA_INDEX: begin
         value = 32'(pr.tx_index_view);
@@ -144,7 +147,10 @@ class mz_tb_regs;
         value = pr.cnt[CNT_TX_UNDERRUN];
         known = !pr.cnt_open[CNT_TX_UNDERRUN];
       end
-      REG_CNT_RX_OVERRUN: value = pr.cnt[CNT_RX_OVERRUN];
+      REG_CNT_RX_OVERRUN: begin
+        value = pr.cnt[CNT_RX_OVERRUN];
+        known = !pr.rxd.overrun_open(slot);
+      end
       REG_CNT_DAC_UNDER: value = pr.cnt[CNT_DAC_UNDER];
       REG_CNT_ADC_OVER: begin
         value = pr.cnt[CNT_ADC_OVER];
@@ -198,7 +204,10 @@ class mz_tb_regs;
       REG_CHIP_STATUS: value = {29'h0, ref_hold, ref_in_use};
       REG_FRAME_COUNT: value = 32'(frame);
       REG_IRQ_SUMMARY: begin
-        for (int p = 0; p < TB_PAIRS; p++) value[p] = pairs[p].request();
+        for (int p = 0; p < TB_PAIRS; p++) begin
+          value[p] = pairs[p].request();
+          if (pairs[p].rxd.overrun_open(slot)) mask[p] = 0;
+        end
       end
       REG_PAIRS: value = PAIRS_VALUE;
       default: known = 0;
@@ -467,7 +476,10 @@ class mz_tb_regs;
       pairs[int'(addr/PAIR_STRIDE)-1].rx.read_reg(addr % PAIR_STRIDE, frame, slot, rdata);
       return;
     end
-    if (!exp_err && addr >= PAIR_STRIDE && is_seq_deferred(addr % PAIR_STRIDE)) begin
+    if (!exp_err && addr >= PAIR_STRIDE && decision_window_read(addr, rdata)) return;
+    if (!exp_err && addr >= PAIR_STRIDE && deferred(
+            int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE
+        )) begin
       seq_read_later(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE, rdata);
       return;
     end
@@ -557,9 +569,15 @@ class mz_tb_regs;
           return;
         end
         k = window_index(offset, WIN_FFE, FFE_WORDS);
-        if (k >= 0) pairs[p].ffe[k] = sext24(data);
+        if (k >= 0) begin
+          pairs[p].ffe[k] = sext24(data);
+          pairs[p].rxd.window_write(0, k, frame, slot, sext24(data));
+        end
         k = window_index(offset, WIN_DFE, DFE_WORDS);
-        if (k >= 0) pairs[p].dfe[k] = sext24(data);
+        if (k >= 0) begin
+          pairs[p].dfe[k] = sext24(data);
+          pairs[p].rxd.window_write(1, k + 1, frame, slot, sext24(data));
+        end
         k = window_index(offset, WIN_PRE_STAGE, PRE_WORDS);
         if (k >= 0) begin
           pairs[p].pre_stage[k] = sext16(data);
@@ -587,6 +605,7 @@ class mz_tb_regs;
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
     if (data[CMD_RESET]) begin
+      drop_seq_reads(p);
       pr.pair_reset(frame, slot);
       return;
     end
@@ -624,6 +643,35 @@ class mz_tb_regs;
                           REG_MON_PWR_E, REG_MON_PWR_ED, REG_MON_PM_GROWTH};
   endfunction
 
+  // Decision-side registers wait for the model call of their frame too
+  function bit deferred(int p, int unsigned offset);
+    if (is_seq_deferred(offset)) return 1;
+    return pairs[p].rxd.enabled && offset inside {REG_EXPORT_STATUS, REG_CNT_EXPORT_GOOD,
+                                                  REG_CNT_EXPORT_BAD, REG_RX_PHASE,
+                                                  REG_RX_TIMING_INT};
+  endfunction
+
+  // FFE and DFE reads after the loop first ran go to the decision scoreboard
+  function bit decision_window_read(logic [15:0] addr, logic [31:0] rdata);
+    int p = int'(addr / PAIR_STRIDE) - 1;
+    int unsigned offset = addr % PAIR_STRIDE;
+    int k;
+    if (p >= TB_PAIRS || !pairs[p].rxd.enabled || pairs[p].in_reset) return 0;
+    k = window_index(offset, WIN_FFE, FFE_WORDS);
+    if (k >= 0 && !pairs[p].ffe_known && k != int'(pairs[p].seq_act[REG_RX_FFE_CTRL][4:0])) begin
+      pairs[p].rxd.window_read(0, k, frame, slot, rdata,
+                               pairs[p].snap_force && pairs[p].snap_sets[SNAP_FFE]);
+      return 1;
+    end
+    k = window_index(offset, WIN_DFE, DFE_WORDS);
+    if (k >= 0 && !pairs[p].dfe_known) begin
+      pairs[p].rxd.window_read(1, k + 1, frame, slot, rdata,
+                               pairs[p].snap_force && pairs[p].snap_sets[SNAP_DFE]);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function void seq_read_later(int p, int unsigned offset, logic [31:0] data);
     seq_read_t rd;
     rd.pair = p;
@@ -655,6 +703,16 @@ class mz_tb_regs;
     longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
     if (from < pr.seq_first_frame || f == 0 || !pr.energy_rec.exists(from)) return 0;
     return pr.energy_rec[from];
+  endfunction
+
+  // A pair reset clears the records that the reads of its frame wait for
+  function void drop_seq_reads(int p);
+    seq_read_t keep[$];
+    foreach (seq_reads[i]) begin
+      if (seq_reads[i].pair == p && seq_reads[i].frame == frame) seq_reads_unchecked++;
+      else keep.push_back(seq_reads[i]);
+    end
+    seq_reads = keep;
   endfunction
 
   // Check the queued reads whose frames have ended
@@ -699,9 +757,42 @@ class mz_tb_regs;
           REG_MON_PWR_D: known = monitor_at(pr, MON_PWR_D, rd.frame, rd.slot, value);
           REG_MON_PWR_R: known = monitor_at(pr, MON_PWR_R, rd.frame, rd.slot, value);
           REG_MON_PWR_ED: known = monitor_at(pr, MON_PWR_ED, rd.frame, rd.slot, value);
-          // The slicer error and the decoder's growth come from units the model does not run here
-          REG_MON_PWR_E: known = 0;
-          REG_MON_PM_GROWTH: known = !pr.growth_seen;
+          REG_MON_PWR_E: begin
+            known = pr.rxd.enabled && monitor_at(pr, MON_PWR_E, rd.frame, rd.slot, value);
+          end
+          REG_MON_PM_GROWTH: begin
+            if (pr.rxd.enabled) known = monitor_at(pr, MON_PM_GROWTH, rd.frame, rd.slot, value);
+            else known = !pr.growth_seen;
+          end
+          REG_RX_PHASE: begin
+            known = pr.rxd.reg_at(RXD_REG_PHASE, rd.frame, rd.slot, RX_THETA_SLOT + 1,
+                                  RX_THETA_SLOT, value, other);
+            other_ok = 1;
+          end
+          REG_RX_TIMING_INT: begin
+            known = pr.rxd.reg_at(RXD_REG_INTEG, rd.frame, rd.slot, RX_THETA_SLOT + 1,
+                                  RX_THETA_SLOT, value, other);
+            other_ok = 1;
+          end
+          REG_EXPORT_STATUS: begin
+            known = pr.rxd.reg_at(RXD_REG_FLAGS, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
+            other_ok = 1;
+
+            // FAR_BITS has no reset value and holds until the first good frame
+            if (!value[0]) value[10:8] = rd.data[10:8];
+            if (!other[0]) other[10:8] = rd.data[10:8];
+          end
+          REG_CNT_EXPORT_GOOD: begin
+            known = pr.rxd.reg_at(RXD_REG_GOOD, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
+            other_ok = 1;
+          end
+          REG_CNT_EXPORT_BAD: begin
+            known = pr.rxd.reg_at(RXD_REG_BAD, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
+            other_ok = 1;
+          end
           default: known = 0;
         endcase
       end

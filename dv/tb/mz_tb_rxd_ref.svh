@@ -71,6 +71,11 @@ import "DPI-C" function void mz_model_rxd_write_dfe(
   input int tap,
   input int value
 );
+import "DPI-C" function void mz_model_vit_ties(
+  input  int pair,
+  output int acs_ties,
+  output int best_ties
+);
 import "DPI-C" function int mz_model_rxd_export_tap(
   input int pair,
   input int tap
@@ -87,6 +92,14 @@ localparam int unsigned RXD_BACKLOG_LIMIT = 3;
 localparam int unsigned RXD_EVENT_GOOD = 1;
 localparam int unsigned RXD_EVENT_BAD = 2;
 localparam int unsigned RXD_EVENT_RATE = 4;
+localparam int RXD_FFE_UPDATE_SLOT = 3;
+localparam int RXD_FFE_UPDATE_TAPS = 4;
+localparam int RXD_FFE_READ_SLOT = 26;
+localparam int RXD_DFE_UPDATE_TAPS = 8;
+localparam int RXD_DFE_READ_SLOT = 8;
+localparam int RXD_DFE_READ_TAPS = 4;
+localparam int unsigned RXD_FLAG_ACK_SENT = 3;
+localparam int unsigned RXD_REG_FRAMES = 64;
 
 // Observation points of one pair in one cycle, filled by the testbench
 typedef struct {
@@ -134,6 +147,23 @@ typedef struct {
   logic [31:0] data;
 } mz_tb_rxd_read_t;
 
+typedef enum int {
+  RXD_REG_PHASE,
+  RXD_REG_INTEG,
+  RXD_REG_FLAGS,
+  RXD_REG_GOOD,
+  RXD_REG_BAD
+} mz_tb_rxd_reg_e;
+
+// Decision-side register values after the model call of one frame
+typedef struct {
+  int theta;
+  int integ;
+  int flags;
+  int good;
+  int bad;
+} mz_tb_rxd_regs_t;
+
 class mz_tb_rxd_ref;
   int pair;
   bit enabled;
@@ -160,10 +190,19 @@ class mz_tb_rxd_ref;
   longint unsigned phases_checked;
 
   // Receive FIFO: beats in it, pops from the entry slot on, overruns. A beat
-  // that meets a pop in the entry slot finds the FIFO as it was before the pop.
+  // that meets a pop of the full FIFO in the entry slot takes its place.
   int fifo_level;
   int pops_after_entry;
+  bit pop_at_entry;
   longint unsigned overruns;
+  bit overrun_now;
+  int fifo_peak;
+
+  // Decoder statistics of the model: tied add-compare-selects, symbols
+  // whose best state tied, and the summed growth of the best metric
+  longint unsigned acs_ties;
+  longint unsigned best_tie_symbols;
+  longint unsigned growth_sum;
   longint unsigned valid_checked;
 
   // Status, flags and export bus seen, compared after the model call
@@ -175,10 +214,17 @@ class mz_tb_rxd_ref;
   bit export_valid;
   longint unsigned status_checked;
 
-  // Window reads
+  // Window reads, and writes waiting for the model call of their frame
   mz_tb_rxd_read_t reads[$];
   longint unsigned reads_checked;
   longint unsigned reads_skipped;
+  mz_tb_rxd_read_t writes[$];
+  longint unsigned writes_applied;
+
+  // Register values of each modelled frame, and the export frame counts
+  mz_tb_rxd_regs_t regs_of[longint unsigned];
+  int export_good;
+  int export_bad;
 
   // Last model results
   int z;
@@ -186,8 +232,15 @@ class mz_tb_rxd_ref;
   int a;
   int e;
   int theta;
+  int integ;
   int rx_data;
   int data_index;
+  int growth_valid;
+  int growth;
+  int growth_before_valid;
+  int growth_before;
+  int flags;
+  int events;
 
   function new(int pair);
     this.pair = pair;
@@ -212,12 +265,28 @@ class mz_tb_rxd_ref;
     phase_seen.delete();
     fifo_level = 0;
     pops_after_entry = 0;
+    pop_at_entry = 0;
+    overrun_now = 0;
+    fifo_peak = 0;
     status_valid = 0;
     flags_valid = 0;
     export_valid = 0;
     reads.delete();
+    writes.delete();
+    regs_of.delete();
+    export_good = 0;
+    export_bad = 0;
+    e = 0;
+    theta = 0;
+    integ = 0;
     rx_data = 0;
     data_index = 0;
+    growth_valid = 0;
+    growth = 0;
+    growth_before_valid = 0;
+    growth_before = 0;
+    flags = 0;
+    events = 0;
   endfunction
 
   function void push_expected(mz_tb_rxd_stream_e s, longint value, longint extra,
@@ -338,6 +407,7 @@ class mz_tb_rxd_ref;
       push_observed(RXD_STREAM_BEAT, longint'(obs.rx_data), longint'(obs.rx_bits), frame, slot);
       fifo_level--;
       if (slot >= RXD_BEAT_SLOT) pops_after_entry++;
+      if (slot == RXD_BEAT_SLOT) pop_at_entry = 1;
     end
 
     // Status and flags for the model call at the end of the frame
@@ -386,10 +456,16 @@ class mz_tb_rxd_ref;
   endfunction
 
   // FFE or DFE window read that completed in a slot of a frame; tap is 0 to
-  // 31 for the FFE and 1 to 64 for the DFE
-  function void window_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data);
+  // 31 for the FFE and 1 to 64 for the DFE. A set held by a snapshot keeps
+  // the taps of the last model call through slots 0 to 10 too.
+  function void window_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data,
+                            bit held = 0);
     mz_tb_rxd_read_t rd;
     if (!enabled) return;
+    if (slot < RXD_WINDOW_FIRST_SLOT && held) begin
+      compare_read(dfe, tap, frame, slot, data);
+      return;
+    end
     if (slot < RXD_WINDOW_FIRST_SLOT) begin
       reads_skipped++;
       return;
@@ -402,14 +478,69 @@ class mz_tb_rxd_ref;
     reads.push_back(rd);
   endfunction
 
+  // An overrun counts at the edge that ends slot 45, two cycles before the
+  // model call decides it, so the counter and flag are open in slots 46 and 47
+  // while the FIFO is full
+  function bit overrun_open(int slot);
+    return enabled && slot > RXD_BEAT_SLOT && !pop_at_entry &&
+        fifo_level + pops_after_entry >= RXD_FIFO_DEPTH;
+  endfunction
+
+  // FFE or DFE window write that completed in a slot of a frame, same taps as a read
+  function void window_write(bit dfe, int tap, longint unsigned frame, int slot, int value);
+    mz_tb_rxd_read_t wr;
+    if (!enabled) return;
+    wr.dfe   = dfe;
+    wr.tap   = tap;
+    wr.frame = frame;
+    wr.slot  = slot;
+    wr.data  = 32'(value);
+    writes.push_back(wr);
+  endfunction
+
+  // Slots of frame n in which a tap takes its update with e(n - 1) and is
+  // read for z(n) or S(n)
+  static function int update_slot(bit dfe, int tap);
+    return dfe ? (tap - 1) / RXD_DFE_UPDATE_TAPS : RXD_FFE_UPDATE_SLOT + tap / RXD_FFE_UPDATE_TAPS;
+  endfunction
+
+  static function int read_slot(bit dfe, int tap);
+    return dfe ? RXD_DFE_READ_SLOT + (tap - 1) / RXD_DFE_READ_TAPS : RXD_FFE_READ_SLOT - tap / 2;
+  endfunction
+
+  // Hand the queued writes of a frame to the model before its call. A write
+  // before the tap's read slot goes in now, so the sum sees it. A write in or
+  // after the tap's update slot goes in again after the call, in slot order,
+  // because it replaces the updated value. The model cannot give a sum that
+  // sees a write made after the update of a running loop, so tests write the
+  // windows only where the loop holds or after slot 35.
+  function void apply_early_writes(longint unsigned frame);
+    mz_tb_rxd_read_t keep[$];
+    foreach (writes[i]) begin
+      mz_tb_rxd_read_t wr = writes[i];
+      bit current = wr.frame == frame;
+      if (!current || wr.slot < read_slot(wr.dfe, wr.tap)) write_model(wr);
+      if (current && wr.slot >= update_slot(wr.dfe, wr.tap)) keep.push_back(wr);
+    end
+    writes = keep;
+  endfunction
+
+  function void write_model(mz_tb_rxd_read_t wr);
+    if (wr.dfe) mz_model_rxd_write_dfe(pair, wr.tap, int'(wr.data));
+    else mz_model_rxd_write_ffe(pair, wr.tap, int'(wr.data));
+    writes_applied++;
+  endfunction
+
   // Decision call of frame n, in slot 47 right after the receive call
   function void model_symbol(longint unsigned frame, bit ffe_on, bit snap_ffe, bit snap_dfe,
                              int rx_bits);
-    int xf0, xf1, integ, tap, value, growth, beat, bits, events;
+    int xf0, xf1, tap, value, beat, bits;
     mz_tb_rxd_read_t keep[$];
     mz_tb_rxd_item_t waiting[$];
+    mz_tb_rxd_regs_t regs_now;
     if (!enabled) return;
 
+    apply_early_writes(frame);
     mz_model_rxd_symbol(pair, int'(ffe_on), int'(snap_ffe), int'(snap_dfe), rx_bits, z, y, a, e,
                         xf0, xf1, theta, integ, rx_data);
     data_index = mz_model_rxd_data_index(pair);
@@ -421,8 +552,22 @@ class mz_tb_rxd_ref;
     push_expected(RXD_STREAM_XF, xf0, xf1, frame);
     if (mz_model_rxd_pre_wr(pair, tap, value) != 0)
       push_expected(RXD_STREAM_PRE_WR, tap, value, frame);
-    if (mz_model_rxd_growth(pair, growth) != 0) push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
+    // The monitor update of frame n takes the growth of symbol n - 1
+    growth_before_valid = growth_valid;
+    growth_before = growth;
+    growth_valid = mz_model_rxd_growth(pair, growth);
+    if (growth_valid != 0) begin
+      int acs, best;
+      push_expected(RXD_STREAM_GROWTH, growth, 0, frame);
+      mz_model_vit_ties(pair, acs, best);
+      acs_ties += longint'(acs);
+      if (best > 0) best_tie_symbols++;
+      growth_sum += longint'(growth);
+    end
     events = mz_model_rxd_events(pair);
+    flags  = mz_model_rxd_export_status(pair);
+    if ((events & RXD_EVENT_GOOD) != 0) export_good++;
+    if ((events & RXD_EVENT_BAD) != 0) export_bad++;
     if (events != 0) begin
       push_expected(RXD_STREAM_EXPORT, events,
                     (events & RXD_EVENT_RATE) != 0 ? (mz_model_rxd_export_status(pair
@@ -430,18 +575,22 @@ class mz_tb_rxd_ref;
     end
 
     // Beat entering the FIFO in slot 45 of this frame
+    overrun_now = 0;
     if (mz_model_rxd_beat(pair, beat, bits) != 0) begin
-      if (fifo_level + pops_after_entry >= RXD_FIFO_DEPTH) begin
+      if (fifo_level + pops_after_entry >= RXD_FIFO_DEPTH && !pop_at_entry) begin
         overruns++;
+        overrun_now = 1;
       end else begin
         fifo_level++;
         push_expected(RXD_STREAM_BEAT, beat, bits, frame);
       end
     end
+    if (fifo_level > fifo_peak) fifo_peak = fifo_level;
     pops_after_entry = 0;
+    pop_at_entry = 0;
 
     // Phase word of this frame and the words that waited for it
-    phase_of[frame]  = PHASE_W'(theta >>> 16);
+    phase_of[frame] = PHASE_W'(theta >>> 16);
     if (phase_of.exists(frame - 2)) phase_of.delete(frame - 2);
     foreach (phase_seen[i]) begin
       longint unsigned from = phase_seen[i].slot >= RXD_PHASE_SLOT ? phase_seen[i].frame :
@@ -457,30 +606,79 @@ class mz_tb_rxd_ref;
 
     check_status(frame);
 
-    // Window reads of this frame return the taps that formed z(n) and y(n)
-    foreach (reads[i]) begin
-      mz_tb_rxd_read_t rd = reads[i];
-      logic [31:0] want;
-      if (rd.frame != frame) begin
-        if (rd.frame > frame) keep.push_back(rd);
-        continue;
+    // Register values of this frame; ACK_SENT is added by the transmitter side
+    regs_now.theta = theta;
+    regs_now.integ = integ;
+    regs_now.flags = flags;
+    regs_now.good  = export_good;
+    regs_now.bad   = export_bad;
+    regs_of[frame] = regs_now;
+    if (regs_of.exists(frame - RXD_REG_FRAMES)) regs_of.delete(frame - RXD_REG_FRAMES);
+
+    // Window reads and late writes of this frame in slot order, with the
+    // export bus of slot 46 in its place; a read sees the writes of earlier slots
+    for (int s = 0; s < TB_SLOTS; s++) begin
+      foreach (reads[i]) begin
+        if (reads[i].frame == frame && reads[i].slot == s) begin
+          compare_read(reads[i].dfe, reads[i].tap, reads[i].frame, reads[i].slot, reads[i].data);
+        end
       end
-      want = rd.dfe ? 32'(mz_model_rxd_dfe(pair, rd.tap)) : 32'(mz_model_rxd_ffe(pair, rd.tap));
-      reads_checked++;
-      if (rd.data !== want) begin
-        tb_error($sformatf(
-                 "pair %0d: %s window read of tap %0d in frame %0d slot %0d returned 0x%08h, model 0x%08h",
-                 pair,
-                 rd.dfe ? "DFE" : "FFE",
-                 rd.tap,
-                 rd.frame,
-                 rd.slot,
-                 rd.data,
-                 want
-                 ));
-      end
+      if (s == RXD_EXPORT_SLOT) check_export(frame);
+      foreach (writes[i])
+      if (writes[i].frame == frame && writes[i].slot == s) write_model(writes[i]);
     end
+    foreach (reads[i]) if (reads[i].frame > frame) keep.push_back(reads[i]);
     reads = keep;
+    writes.delete();
+  endfunction
+
+  function void compare_read(bit dfe, int tap, longint unsigned frame, int slot, logic [31:0] data);
+    logic [31:0] want = dfe ? 32'(mz_model_rxd_dfe(pair, tap)) : 32'(mz_model_rxd_ffe(pair, tap));
+    reads_checked++;
+    if (data !== want) begin
+      tb_error($sformatf(
+               "pair %0d: %s window read of tap %0d in frame %0d slot %0d returned 0x%08h, model 0x%08h",
+               pair,
+               dfe ? "DFE" : "FFE",
+               tap,
+               frame,
+               slot,
+               data,
+               want
+               ));
+    end
+  endfunction
+
+  // Register value for a read in a slot of a frame from the frame records. A
+  // read after last_slot sees its own frame's value, an earlier one that of
+  // the frame before, and one in first_slot to last_slot either. Before the
+  // first modelled frame it is the reset value.
+  function bit reg_at(mz_tb_rxd_reg_e which, longint unsigned frame, int slot, int first_slot,
+                      int last_slot, output logic [31:0] value, output logic [31:0] other);
+    logic [31:0] now_value = '0;
+    logic [31:0] previous = '0;
+    if (regs_of.exists(frame)) now_value = reg_field(regs_of[frame], which);
+    else return 0;
+    if (regs_of.exists(frame - 1)) previous = reg_field(regs_of[frame-1], which);
+    else if (frame != first_frame) return 0;
+    value = slot > last_slot ? now_value : previous;
+    other = slot >= first_slot && slot <= last_slot ? now_value : value;
+    return 1;
+  endfunction
+
+  static function logic [31:0] reg_field(mz_tb_rxd_regs_t r, mz_tb_rxd_reg_e which);
+    case (which)
+      RXD_REG_PHASE: return 32'(r.theta);
+      RXD_REG_INTEG: return 32'(r.integ);
+      RXD_REG_FLAGS: return 32'(r.flags);
+      RXD_REG_GOOD: return 32'(r.good);
+      default: return 32'(r.bad);
+    endcase
+  endfunction
+
+  // ACK_SENT at the end of a modelled frame
+  function void set_ack_sent(longint unsigned frame);
+    if (regs_of.exists(frame)) regs_of[frame].flags |= 1 << RXD_FLAG_ACK_SENT;
   endfunction
 
   function void check_status(longint unsigned frame);
@@ -503,7 +701,8 @@ class mz_tb_rxd_ref;
     if (flags_valid) begin
       if (flags_seen.hold_far !== 1'(flags) || flags_seen.far_ack !== 1'(flags >> 1) ||
           flags_seen.far_marker !== 1'(flags >> 2) || flags_seen.locked !== 1'(flags >> 4) ||
-          flags_seen.deframer !== 2'(flags >> 5) || flags_seen.far_bits !== 3'(flags >> 8)) begin
+          flags_seen.deframer !== 2'(flags >> 5) ||
+          ((flags & 1) != 0 && flags_seen.far_bits !== 3'(flags >> 8))) begin
         tb_error($sformatf(
                  "pair %0d frame %0d: export flags %p in slot 47, model EXPORT_STATUS 0x%03h",
                  pair,
@@ -513,26 +712,28 @@ class mz_tb_rxd_ref;
                  ));
       end
     end
-    if (export_valid) begin
-      for (int k = 1; k <= DFE_TAPS; k++) begin
-        if (int'(export_seen[k-1]) != mz_model_rxd_export_tap(pair, k)) begin
-          tb_error($sformatf(
-                   "pair %0d frame %0d: export bus tap %0d is %0d, model %0d",
-                   pair,
-                   frame,
-                   k,
-                   export_seen[k-1],
-                   mz_model_rxd_export_tap(
-                       pair, k
-                   )
-                   ));
-          break;
-        end
-      end
-    end
     status_valid = 0;
     flags_valid  = 0;
+  endfunction
+
+  function void check_export(longint unsigned frame);
+    if (!export_valid) return;
     export_valid = 0;
+    for (int k = 1; k <= DFE_TAPS; k++) begin
+      if (int'(export_seen[k-1]) != mz_model_rxd_export_tap(pair, k)) begin
+        tb_error($sformatf(
+                 "pair %0d frame %0d: export bus tap %0d is %0d, model %0d",
+                 pair,
+                 frame,
+                 k,
+                 export_seen[k-1],
+                 mz_model_rxd_export_tap(
+                     pair, k
+                 )
+                 ));
+        break;
+      end
+    end
   endfunction
 
   function void report();
@@ -542,13 +743,14 @@ class mz_tb_rxd_ref;
     foreach (compared[s]) line = {line, $sformatf(" %0d %s", compared[s], stream_name[s])};
     tb_info(line);
     tb_info($sformatf(
-            "pair %0d: %0d phase words, %0d valid cycles and %0d status frames compared, %0d window reads checked and %0d skipped, %0d overruns",
+            "pair %0d: %0d phase words, %0d valid cycles and %0d status frames compared, %0d window reads checked and %0d skipped, %0d writes, %0d overruns",
             pair,
             phases_checked,
             valid_checked,
             status_checked,
             reads_checked,
             reads_skipped,
+            writes_applied,
             overruns
             ));
     foreach (expect_q[s]) begin
