@@ -474,8 +474,9 @@ runs again from a frame boundary. While a pair is in reset:
   take their reset values, and its state is IDLE with ``MODE`` and ``RATE``
   kept
 - ``tx_payload_ready_o`` and ``rx_payload_valid_o`` are low
-- ADC strobes are dropped without an event, and the DAC port drives zero
-  from the second cycle of the reset on, because it is driven from a flop
+- ADC strobes are dropped without an event, and the DAC port and
+  ``pll_phase_o`` drive zero from the second cycle of the reset on, because
+  both are driven from flops
 - a coefficient-window access completes with an error and has no effect,
   and so does one that was waiting when the reset began
 - ``STATUS.IN_RESET`` is set

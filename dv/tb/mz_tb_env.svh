@@ -216,7 +216,7 @@ class mz_tb_env;
       tb_error($sformatf("pair %0d: rx_payload_valid_o high in reset", p));
     end
     if ((pr.in_reset || (pr.state_act == ST_IDLE && pr.state_prev == ST_IDLE)) &&
-        vif.pll_phase_o[p] !== '0) begin
+        vif.pll_phase_o[p] !== (pr.phase_hold ? pr.phase_prev : 16'd0)) begin
       tb_error($sformatf(
                "pair %0d: pll_phase_o 0x%04h while the timing loop is off", p, vif.pll_phase_o[p]));
     end
@@ -359,12 +359,15 @@ class mz_tb_env;
     obs.dfe_export = vif.obs_dfe_export[p];
     obs.status = vif.obs_tcs_status[p];
     obs.event_pulse = vif.obs_tcs_event[p];
-    obs.phase = vif.pll_phase_o[p];
+    // Compare the first reset cycle's held phase word above, not here
+    obs.phase = pairs[p].phase_hold ? 16'd0 : vif.pll_phase_o[p];
     obs.rx_valid = vif.rx_payload_valid_o[p];
     obs.rx_data = vif.rx_payload_data_o[p];
     obs.rx_bits = vif.rx_payload_bits_o[p];
     obs.rx_ready = vif.rx_payload_ready_i[p];
     pairs[p].rxd.observe(obs, frame, slot, pairs[p].in_reset);
+    pairs[p].phase_hold = 0;
+    pairs[p].phase_prev = vif.pll_phase_o[p];
   endfunction
 
   function void datapath_cycle(int p);

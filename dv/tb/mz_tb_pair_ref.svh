@@ -76,6 +76,9 @@ class mz_tb_pair_ref;
   // The DAC port is a flop, so it shows its last sample in the first reset cycle
   bit dac_hold;
   int dac_hold_value;
+  // So is the phase word, which keeps the word of the cycle before
+  bit phase_hold;
+  bit [15:0] phase_prev;
   bit adc_strobe_last_slot;
 
   // Transmitter formulas
@@ -361,6 +364,7 @@ class mz_tb_pair_ref;
   function void pair_reset(longint unsigned frame, int slot);
     dac_hold = 1;
     dac_hold_value = dac.port;
+    phase_hold = 1;
     datapath_reset();
     in_reset = 1;
     reset_end_frame = frame + 1;
