@@ -54,14 +54,15 @@ module mz_tcs_dfe
     return upper + pre_coef_t'(coef[EXPORT_SHIFT-1]);
   endfunction
 
-  // Decode the slot strobe of the sum one slot ahead
+  // Start the sum in the slot before DFE_SUM_SLOT, so that its first group
+  // of taps is read in DFE_SUM_SLOT. The strobe is decoded one slot ahead.
   logic dfe_sum_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dfe_sum_start_q <= 1'b0;
     end else begin
-      dfe_sum_start_q <= (frame_i.slot == DFE_SUM_SLOT - slot_t'(1));
+      dfe_sum_start_q <= (frame_i.slot == DFE_SUM_SLOT - slot_t'(2));
     end
   end
 
