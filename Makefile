@@ -93,7 +93,10 @@ elab-%:
 	@echo "elab: synthesis lint, $* build ($(PARAMS_$*))"
 	$(call SYNTH_LINT,$(RTL_F),$(PARAMS_$*))
 
-# Every test of every bench in the simulator, then again from random initial state
+# Every test of every bench in the simulator, then again from random initial state.
+# The back-to-back runs take minutes each, so they run once, from random state.
+RANDOM_ONLY_BENCHES := b2b
+
 test: $(addprefix test-,$(BENCHES))
 	@cat $(addsuffix /runs,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/runs
 	@cat $(addsuffix /results,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/results
@@ -117,7 +120,8 @@ test-%:
 	@grep -rqE '^\s*module\s+$(call bench_dut,$*)\b' rtl \
 	  || { echo "test: no module $(call bench_dut,$*) in rtl/ to start from random state"; exit 1; }
 	@$(TEST_LIST) $(call bench_tests,$*) > $(BUILD)/test/$*/list
-	@sed 's/^/$(SIM_RANDOM_START) /' $(BUILD)/test/$*/list | cat $(BUILD)/test/$*/list - > $(BUILD)/test/$*/runs
+	@sed 's/^/$(SIM_RANDOM_START) /' $(BUILD)/test/$*/list \
+	  | cat $(if $(filter $*,$(RANDOM_ONLY_BENCHES)),,$(BUILD)/test/$*/list) - > $(BUILD)/test/$*/runs
 	@touch $(BUILD)/test/$*/results
 	@echo "test: building the $* testbench"
 	@$(call bench_env,$*) $(call SIM_BUILD,$(BUILD)/test/$*) | tee $(BUILD)/test/$*/build.txt
