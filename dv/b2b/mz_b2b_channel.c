@@ -156,17 +156,33 @@ int mz_b2b_channel_errors(void) {
   return channel_errors;
 }
 
-/* Largest response of a table to one symbol of 1.0 held over four DAC
-   samples, over every sampling step */
+#define SHAPER_TAPS 96
+#define SHAPER_ONE 16384
+
+static int shaper[SHAPER_TAPS];
+
+/* Shaper tap j, Q1.14, in DAC sample order */
+void mz_b2b_shaper_tap(int j, int value) {
+  if (j < 0 || j >= SHAPER_TAPS) {
+    fprintf(stderr, "mz_b2b_channel: no shaper tap %d\n", j);
+    channel_errors++;
+    return;
+  }
+  shaper[j] = value;
+}
+
+/* Largest response of a table to one symbol of 1.0 through the shaper, over
+   every sampling step, in table units */
 int mz_b2b_table_symbol_peak(int id) {
   table_t *table = table_of(id);
   long long peak = 0;
   if (table == NULL) return -1;
   for (int step = 0; step < TABLE_STEPS; step++) {
     long long sum = 0;
-    for (int i = 0; i < 4 && step - STEPS_PER_DAC * i >= 0; i++) {
-      sum += table->taps[step - STEPS_PER_DAC * i];
+    for (int j = 0; j < SHAPER_TAPS && step - STEPS_PER_DAC * j >= 0; j++) {
+      sum += (long long)shaper[j] * table->taps[step - STEPS_PER_DAC * j];
     }
+    sum /= SHAPER_ONE;
     if (llabs(sum) > peak) peak = llabs(sum);
   }
   return (int)peak;

@@ -41,6 +41,11 @@ localparam int B2B_HEADER_ACK = 'h10;
 // single symbols of the marker, up to the 16 errors that it tolerates
 localparam int B2B_DROP_DELAY = 4;
 localparam int B2B_DROP_KEEP = 64;
+
+// Decision agreement report: symbols kept, lags searched, report window
+localparam int B2B_AGREE_HISTORY = 128;
+localparam int B2B_AGREE_LAGS = 96;
+localparam int B2B_AGREE_WINDOW = 1000;
 localparam int B2B_DROP_FIRST = 500;
 localparam int B2B_DROP_SYMBOLS = 24;
 localparam int B2B_MARKER_FIRST = 20;
@@ -68,6 +73,10 @@ import "DPI-C" function int mz_b2b_table_peak_before(
   input int step
 );
 import "DPI-C" function int mz_b2b_table_symbol_peak(input int id);
+import "DPI-C" function void mz_b2b_shaper_tap(
+  input int j,
+  input int value
+);
 import "DPI-C" function void mz_b2b_channel_reset();
 import "DPI-C" function void mz_b2b_dac(
   input int     chip,

@@ -111,6 +111,13 @@ class mz_b2b_end;
   int rx_rate_bits;
   longint unsigned drops_made;
 
+  // Model decisions against the far end's symbols, at every lag
+  bit sent_high[B2B_AGREE_HISTORY];
+  longint unsigned agree[B2B_AGREE_LAGS];
+  longint unsigned agree_symbols;
+  real response[2][B2B_AGREE_LAGS];
+  real residual_power;
+
   // Observations of the frame in progress
   bit residual_seen[2];
   int residual[2];
@@ -241,6 +248,7 @@ class mz_b2b_end;
                        int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
                        tx_data);
     model_tx_data = tx_data;
+    sent_high[n%B2B_AGREE_HISTORY] = model_x >= 0;
     if (preload_frame == n) mz_model_pre_load(model_pair);
 
     // Keep what frame n + 1 sends, for a drop at the far end
@@ -565,6 +573,67 @@ class mz_b2b_end;
       ST_DATA: return to == ST_SILENCE;
       default: return 0;
     endcase
+  endfunction
+
+  // Report how many 2-PAM decisions of the model match the far end's
+  // symbols at the best lag. Training can only converge from an open eye,
+  // so a low count here explains a link that never finds an export frame.
+  function void track_agreement(mz_b2b_end far, longint unsigned n);
+    int best = 0;
+    if (model_pair < 0 || far.model_pair < 0 || in_pair_reset || n < B2B_AGREE_HISTORY) return;
+    if (!(state inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN, ST_DFE_EXPORT}) || data_mode) begin
+      agree = '{default: 0};
+      agree_symbols = 0;
+      return;
+    end
+
+    // Count matches at every lag
+    for (int lag = 0; lag < B2B_AGREE_LAGS; lag++) begin
+      real sign = far.sent_high[(n-lag)%B2B_AGREE_HISTORY] ? 1.0 : -1.0;
+      if ((model_a >= 0) == far.sent_high[(n-lag)%B2B_AGREE_HISTORY]) agree[lag]++;
+      for (int q = 0; q < 2; q++) response[q][lag] += sign * real'(model_res[q]);
+    end
+    residual_power += real'(model_res[0]) * real'(model_res[0]);
+    agree_symbols++;
+    if (agree_symbols < B2B_AGREE_WINDOW) return;
+
+    // Report the best lag of the window
+    foreach (agree[lag]) if (agree[lag] > agree[best]) best = lag;
+    tb_info($sformatf(
+            "%s: %s, %0d of %0d model decisions match the far end's symbols %0d frames back",
+            label,
+            b2b_state_name(
+                state
+            ),
+            agree[best],
+            agree_symbols,
+            best
+            ));
+    if ($test$plusargs("SHOW_RESPONSE")) begin
+      string line = $sformatf(
+          "%s: residual rms %.0f, response by lag (phase 0/1):",
+          label,
+          $sqrt(
+              residual_power / agree_symbols
+          )
+      );
+      for (int lag = 0; lag < B2B_AGREE_LAGS; lag++) begin
+        line = {
+          line,
+          $sformatf(
+              " %0d:%.0f/%.0f",
+              lag,
+              response[0][lag] / agree_symbols,
+              response[1][lag] / agree_symbols
+          )
+        };
+      end
+      tb_info(line);
+    end
+    response = '{default: 0.0};
+    residual_power = 0.0;
+    agree = '{default: 0};
+    agree_symbols = 0;
   endfunction
 
   // Deframer writes of the precoder staging bank, and the rate load

@@ -141,7 +141,10 @@ class mz_b2b_env;
         end
       end
       for (int c = 0; c < B2B_CHIPS; c++) begin
-        for (int p = 0; p < TB_PAIRS; p++) ends[c][p].plan_drop(ends[1-c][p], frame + 1);
+        for (int p = 0; p < TB_PAIRS; p++) begin
+          ends[c][p].plan_drop(ends[1-c][p], frame + 1);
+          ends[c][p].track_agreement(ends[1-c][p], frame);
+        end
       end
     end
 

@@ -175,11 +175,21 @@ virtual class mz_b2b_test;
   endtask
 
   // Reference tap value that puts the cursor near the 2-PAM level with the
-  // other taps still at zero
+  // other taps still at zero. The peak is taken through the test shaper,
+  // because a symbol held over four DAC samples has more than twice its peak
+  // on the short loop and leaves the cursor near a quarter of the level.
   function int reference_value();
-    real peak = real'(mz_b2b_table_symbol_peak(B2B_TABLE_CHANNEL)) / B2B_TABLE_ONE;
-    real value = B2B_REF_SHARE / (real'(plan.gain) / 8192.0 * peak);
-    int  fixed = int'(value * B2B_FFE_ONE);
+    int shaper[$];
+    real peak;
+    real value;
+    int fixed;
+    real share = B2B_REF_SHARE;
+    void'($value$plusargs("REF_SHARE=%f", share));
+    read_case(B2B_SHAPER, shaper);
+    foreach (shaper[j]) mz_b2b_shaper_tap(j, shaper[j]);
+    peak  = real'(mz_b2b_table_symbol_peak(B2B_TABLE_CHANNEL)) / B2B_TABLE_ONE;
+    value = share / (real'(plan.gain) / 8192.0 * peak);
+    fixed = int'(value * B2B_FFE_ONE);
     if (fixed > 'h7FFFFF) fixed = 'h7FFFFF;
     tb_info($sformatf(
             "symbol response peak %.5f of full scale, reference tap %.3f",
@@ -238,6 +248,7 @@ virtual class mz_b2b_test;
       end
 
       // Set the receiver and decision unit
+      void'($value$plusargs("REF_TAP=%d", e.ref_tap));
       write_ok(c, pair_addr(p, REG_RX_FFE_CTRL), {
                16'(plan.ffe_start), 3'b0, 5'(plan.ffe_mu), 3'b0, 5'(e.ref_tap)});
       write_ok(c, pair_addr(p, REG_RX_FFE_REF), 32'(ref_value));
