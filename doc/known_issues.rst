@@ -116,66 +116,60 @@ Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make
 Tests that fail
 ---------------
 
-The back-to-back tests are listed in ``dv/tests/known_failures.list``. They
-fail on the present design because the receive units are shells, and each
-is expected to pass once its units are built. Up to the start of
-full-duplex training the design already agrees with the fixed-point model
-in every x(n), dg and residual on pairs 0 and 1 of both chips.
+The back-to-back tests are listed in ``dv/tests/known_failures.list``. On
+the integrated design they agree with the fixed-point model in every
+compared value (x, dg, residual, z, y, a, e, xf and ``pll_phase_o`` on pairs
+0 and 1 of both chips) and with the model's decoder in every beat, so the
+failures below are in the bring-up, the model or a reading of the startup
+specification. Only ``b2b_data_short``, ``b2b_startup``,
+``b2b_duplex_short`` and ``b2b_l1_frame0_to_slave`` were run with seed 1
+after the reference tap was corrected. The others were not rerun, and their
+entries say so.
 
 ========================= ==========================================================
 Test                      Stimulus, expected and seen
 ========================= ==========================================================
-Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
-                          guard and monitor registers accept their writes, and
-                          ``pll_phase_o`` follows the model from FAR_TRAIN on
-                          (96 at symbol 180 of slave pair 0 with seed 1). Seen:
-                          PSLVERR on ``RX_FFE_CTRL``, ``RX_FFE_REF``,
-                          ``RX_DFE_CTRL`` and ``SEQ_GUARD``, and ``pll_phase_o``
-                          stays zero.
-``b2b_duplex_*``,         DUPLEX_TRAIN. Expected: slicer pulses in every frame and
-``b2b_data_*``,           residuals equal to the model's. Seen: no ``tcs_rx_dec``
-``b2b_postcursor``        pulse, and the residuals differ from the model from the
-                          end of the guard on, because the decision-directed echo
-                          update gets e(n) = 0.
-``b2b_data_*``,           DATA. Expected: receive beats equal to the model's and
-``b2b_rx_backpressure``   to the far end's payload, and overruns only past the
-                          FIFO depth. Seen: no receive beat.
-``b2b_postcursor``        DFE_EXPORT. Expected: b_1 and ``MON_PWR_E`` near the float
-                          model's. Seen: the DFE window and ``MON_PWR_E`` answer
-                          with PSLVERR.
-``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
-``b2b_l1_*``,             pair in DATA with no FAIL. Seen: the design agrees with
-``b2b_los_*``,            the model in every compared value (x, dg, residual, z,
-``b2b_l2_rate``,          y, a, e, xf and ``pll_phase_o`` on pairs 0 and 1 of both
-``b2b_uc1``, ``b2b_uc4``  chips, 13,015 symbols each) and in every state change
-                          up to DFE_EXPORT (master frame 8,438, slave 8,467 and
-                          8,468). There no end finds an export frame, in the
-                          design or in the model, so every pair stays in
-                          DFE_EXPORT and the test ends without DATA. The fault is
-                          in the bring-up settings or the model, not the design
-                          (see the weaknesses). The later tests stop where the
-                          startup does, so their drops, the loss detection, the
-                          reference move, the rate change and the use cases are
-                          not reached.
+``b2b_startup``           Sequencer startup of both chips, seed 1. Expected: every
+                          pair in DATA, in the same frame as the sequencer model.
+                          Seen: every pair reaches DATA, but the design enters it
+                          one frame before the model (slave pairs 0 and 1 in frame
+                          12,919, the model in 12,920, master pair 1 in 12,948
+                          against 12,949). All earlier states agree. The startup
+                          specification moves the pair at the frame boundary
+                          after its transmitter sends DATA symbols and its
+                          receiver is in data mode, and it was not decided
+                          whether that boundary ends the frame of the first
+                          DATA symbol or the frame before it.
+``b2b_data_short``        Manual bring-up with NEXT, 3 bits per symbol. Expected:
+                          beats equal to the far end's payload and a phase
+                          wander below 4,096. Seen: training converges on seven
+                          of eight pairs (1,000 of 1,000 model decisions right
+                          at a lag of 33 symbols), while slave pair 0 stays at
+                          75 %. In DATA the slicer MSE is -28.8 dB on every pair,
+                          which is the MSE of a uniform error at 3 bits, and 27
+                          to 87 % of the beats differ from the payload. Five
+                          phase words wander by 5,870 to 46,718. The design
+                          equals the model and its decoder throughout.
+Other ``b2b_*`` tests     Not rerun since the reference tap was corrected.
 ========================= ==========================================================
 
 Weaknesses found
 ----------------
 
-- In the back-to-back startup the model itself does not reach DATA, and
-  the design follows it exactly. With the reference tap alone, 32 % of the
-  slave model's 2-PAM decisions in FAR_TRAIN disagree with the master's
-  training symbols (seed 1, best lag 33 symbols, measured by a probe that
-  is not kept). After the equalizer and feedback equalizer start, the
-  agreement falls to about 57 % of symbols, while the monitor's slicer MSE
-  stays near -14 dB and reaches -16.5 to -20.5 dB at the end of
-  DUPLEX_TRAIN. No export frame is then found, and the deframer stays in
-  SEARCH for the whole of DFE_EXPORT. The same happens with the timing loop
-  stopped (``+NO_TIMING``), with ``RX_FFE_CTRL.MU_SHIFT`` 10 or 14 and with
-  seed 2 on segments of 1,500, 1,500 and 1,000 symbols. The likely cause is a closed 2-PAM eye at the start of the
-  decision-directed training with the bring-up's reference tap, so the
-  bring-up settings must be worked out on the model alone before the
-  startup tests can pass.
+- The back-to-back testbench sized the reference tap from a symbol held
+  over four DAC samples. On the short loop that peak is 0.460 of full scale,
+  and through the test shaper it is 0.191, so the cursor sat near a quarter
+  of the 2-PAM level. The decision-directed training then started from a
+  closed eye (62 to 76 % of the model's decisions right in FAR_TRAIN, about
+  53 % once the feedback equalizer ran), and no export frame was found. The
+  peak is now taken through the test shaper (reference tap 4.180 instead of
+  1.740), and on segments of 3,000, 3,000 and 2,000 symbols every model
+  decision of pairs 0 and 1 is right from DUPLEX_TRAIN on. The reset value
+  of ``RX_FFE_REF`` (1.0) is too small for the short loop for the same
+  reason, so firmware must set it from the loop.
+- A closed-eye start is not detected by any check before DFE_EXPORT. Each
+  end now reports the share of right model decisions every 1,000 training
+  symbols, but no test fails on a low share.
 - The ERLE check of the startup specification compares the monitors
   ``MON_PWR_D`` and ``MON_PWR_R``. In the back-to-back short loop without
   NEXT, the model's monitors give only 6.5 to 6.8 dB after the slave's

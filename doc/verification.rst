@@ -609,7 +609,11 @@ loop tests with gear lengths of 1,536 symbols, ``SEQ_GUARD`` 64,
 ``RX_FFE_CTRL.START`` 256, ``RX_DFE_CTRL.MU_SHIFT`` 8,
 ``RX_FFE_CTRL.MU_SHIFT`` 6 on the short loop and 2 on the others, and 3 bits
 per symbol. The reference tap holds 0.8 divided by ``RX_GAIN`` and by the
-peak symbol response of the channel table. The segments are shortened to
+peak response of the channel table to one symbol through the test shaper
+(``+REF_SHARE`` changes the 0.8, ``+REF_TAP`` the tap). Each end of pairs 0
+and 1 reports, every 1,000 training symbols, how many of the model's 2-PAM
+decisions match the far end's symbols at the best lag, and
+``+SHOW_RESPONSE`` adds the symbol response measured by correlation. The segments are shortened to
 1,000, 6,000, 6,000 and 3,000 symbols (``+SEG2`` to ``+SEG5`` change them),
 and the data tests measure 3,000 DATA symbols after 500
 (``+DATA_SYMBOLS``). ``+ERROR_LIMIT`` raises the error limit of 50.
@@ -643,6 +647,10 @@ Register                    Value            Reason
 
 ``+SEG2`` to ``+SEG5``, ``+ERLE_MIN``, ``+MSE_MAX`` (hexadecimal),
 ``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand.
+
+The startup tests wait up to 6,000 symbols after the last segment for every
+pair to reach DATA, because the export handshake alone takes about 3,300
+symbols on the short loop (seed 1).
 
 The model's sequencer (``mz_model_seq_symbol``) runs for pairs 0 and 1 of
 each chip at every boundary, fed with the model receiver's dg_0(n),

@@ -13,7 +13,7 @@ localparam int B2B_SEQ_ERLE_MIN = 1;
 localparam int B2B_SEQ_MSE_MAX = 'h0400_0000;
 localparam int B2B_SEQ_LOS_COUNT = 64;
 localparam int B2B_SEQ_DATA_SYMBOLS = 600;
-localparam int B2B_SEQ_SETTLE = 4000;
+localparam int B2B_SEQ_SETTLE = 6000;
 localparam int B2B_SEQ_ERROR_LIMIT = 1000;
 
 localparam int unsigned B2B_EC_PRODUCTS = 768;
