@@ -137,9 +137,12 @@ Test                      Stimulus, expected and seen
                           against 12,949). All earlier states agree. The startup
                           specification moves the pair at the frame boundary
                           after its transmitter sends DATA symbols and its
-                          receiver is in data mode, and it was not decided
-                          whether that boundary ends the frame of the first
-                          DATA symbol or the frame before it.
+                          receiver is in data mode. The model takes the
+                          boundary that ends the first frame in which x(n) is a
+                          DATA symbol and symbol n is in data mode, which is the
+                          plain reading, so the design is taken to be one frame
+                          early. Which of the two conditions came last was not
+                          checked.
 ``b2b_data_short``        Manual bring-up with NEXT, 3 bits per symbol. Expected:
                           beats equal to the far end's payload and a phase
                           wander below 4,096. Seen: training converges on seven
