@@ -26,13 +26,12 @@ Layout (``make pnr``)                        Not built. Only synthesis has been 
 Tests that fail
 ---------------
 
-These tests fail against the present design, each for a unit or register
-that is specified but not built. They are listed in
+These top-level tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing.
+failing. Each was read against the specification, which decides that the
+design differs.
 
-============================== ====================================================
-Test                           Reason
+============================== =============================================Test                           Reason
 ============================== ====================================================
 ``seq_regs``                   The sequencer, monitor, receiver and export
                                registers are not mapped.
@@ -49,6 +48,8 @@ Test                           Reason
                                DATA and the timing reference does not move.
 ``rx_commit_index``            The receive DATA counter and the receive half of
                                ``COMMIT_AT_INDEX`` are not built.
+``tx_data_index``              ``TX_DATA_INDEX`` keeps the length of the run
+                               through the first frame after a DATA run.
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
@@ -74,6 +75,32 @@ Test                     Reason
                          echo estimates then differ from the model too, because the
                          model's decision deltas use its own e(n).
 ======================== ==========================================================
+=======
+========================= ==========================================================
+Test                      Stimulus, expected and seen
+========================= ==========================================================
+``reset_mid_traffic``,    ``PAIR_CMD.RESET`` written while the pair's timing loop
+``adc_fifo_errors``,      has moved the phase word (for example pair 2 of
+``pll_ref_failover``      ``reset_mid_traffic`` with seed 1, reset written in frame
+                          314 slot 11). Expected: ``pll_phase_o`` zero from the
+                          first cycle of the reset, as every other output of the
+                          pair but the DAC port. Seen: the old word (``0xff33``) in
+                          that first cycle, zero from the next.
+``snap_reads``,           Random feedback taps written through the window in IDLE,
+``coef_resets``           where the loops hold (``snap_reads``, seed 1, tap 46
+                          written in slot 19 of frame 29, the slot in which the sum
+                          reads taps 45 to 48). Expected: S(29) without the write.
+                          Seen: y(29) differs from the model by exactly b_46, so
+                          the write is part of S(29). ``coef_resets`` shows y(n)
+                          apart from the model after such writes too, and was not
+                          traced further.
+``seq_regs``              Seed 5, a global reset in mid-test. Expected by the
+                          model: ``SEQ_STATUS.ENERGY`` set in a read in slot 45 of
+                          frame 3. Seen: clear. The test fails the same way without
+                          the decision references, and it is not yet decided
+                          whether the design or the testbench's reading of the
+                          monitor update is wrong.
+========================= ==========================================================
 
 Targets not met
 ---------------
@@ -107,10 +134,30 @@ full design                        slack (synthesis          wire loads estimate
                                                              by up to 0.9 ns between runs of
                                                              nearly the same design.
 Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
+96 MHz at the slow corner,         -2.17 ns worst setup      Measured by ``make synth`` with
+full design                        slack (synthesis           wire loads estimated for the whole
+                                   estimate); -1.99 ns in     die. Two rounds of pipelining
+                                   one intermediate run       (index commit, counters,
+                                                              reciprocal operands, echo row
+                                                              control, DC update) brought it from
+                                                              -3.23 ns. The worst path left is
+                                                              the echo lane's first multiply
+                                                              stage behind the per-lane clear
+                                                              gating. The frame timer's slot
+                                                              still fans out to all pairs from
+                                                              one flop.
+Line and branch coverage in CI     97.8 % line and 98.5 %     Measured by ``make coverage``, which
                                    branch                     is not yet in CI because not every
                                                               unit runs at the top level. The test
-                                                              plan's cover points are not yet
-                                                              written.
+                                                              plan's cover points will be written
+                                                              as covergroups once every unit runs
+                                                              at the top level. In the last run
+                                                              ``tx_long_jitter`` ran past its
+                                                              600 s limit on a busy machine, so
+                                                              the target failed. The figure
+                                                              includes that test, run again by
+                                                              hand with the same image and a
+                                                              limit of 3600 s.
 ================================== ========================= ===================================
 
 Tests that fail
@@ -203,15 +250,19 @@ Weaknesses found
   core when the machine is idle, and the loss tests nearly twice that once
   the link comes up. Fourteen such tests, each run twice, add about
   85 core-minutes to ``make test``.
-
-- The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
-  FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
-  and two above the expected index, and checks the PLL reference outputs on a
-  master chip only. The interface specification now gives the exact cycle of
-  each, and the testbench does not check them yet.
+- No APB read can complete in the cycle after a write, so the register
+  changes that the interface specification places at *t* + 1 after a write
+  (``IN_RESET``, the cleared flags and counters) are seen only from *t* + 2,
+  where the start flags and ``TX_DATA_INDEX`` also change. The reference
+  outputs and ``irq_o`` are compared in every cycle.
+- No top-level test reaches an echo saturation, so ``IRQ_STATUS.SATURATION``
+  is checked only as zero. The cycles of ``ADC_OVER``, ``ADC_UNDER`` and
+  ``DAC_UNDER`` are checked through ``irq_o`` and reads at random slots, with
+  no read placed at their edges.
 - In the first frame after a run of transmit DATA symbols ends,
   ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
-  specification gives zero. It is zero from the next frame on.
+  specification gives zero. It is zero from the next frame on
+  (``tx_data_index``).
 - On a slave chip that has moved the reference away from ``REF_PAIR``, a loss
   of the pair in use moves the reference back to ``REF_PAIR`` whenever that
   pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface
@@ -241,8 +292,10 @@ Weaknesses found
 - The miters of the mutant proofs are shown to fail on a planted fault that
   changes the function. The receiver front end's miter (m021 and m022)
   refutes the echo estimate added in place of subtracted, with a
-  counterexample at step 49 that the step control's outputs show, in 502 s
-  (``make mutant-proofs``). The echo canceller's miter failed the same check,
+  counterexample at step 49 that the step control's outputs show. That run
+  used the proof script by hand and took 502 s. Through ``make
+  mutant-proofs`` on a busier machine the same check reached the runner's
+  900 s limit and counted as failed. The echo canceller's miter failed the same check,
   run by hand, but its planted fault is not recorded, so that check cannot be
   repeated.
 - The receiver specification defines sigma(n - k) as +1 for a(n - k) = +0.5
@@ -263,9 +316,11 @@ Weaknesses found
   DUPLEX_TRAIN error, which is written in slots 0 to 7 of the first
   DFE_EXPORT frame. The model gives that value when read after the decision
   call of the last DUPLEX_TRAIN frame.
-- The model applies an FFE or DFE window write at once. It is exact for a
-  write that completes in slots 36 to 47, after both sums of the frame. The
-  specification does not say which sum sees a write in slots 11 to 35.
+- The model applies an FFE or DFE window write at once. The testbench hands
+  it over around the decision call by the tap's update and read slots, which
+  is exact except for a write after the tap's update and before its read
+  while the loop runs, where the model's sum adds that frame's step to the
+  written value. The tests write the windows only while the loops hold.
 - The floating-point model leaves out snapshots, so the data-mode MSE figure
   must be measured without them.
 - In ``make synth-reduced`` the monitors' power update is the worst path of
@@ -275,23 +330,49 @@ Weaknesses found
 - The sequencer's decisions, guards, monitors and snapshots have been run
   only in a throwaway harness of the control unit, against the startup
   specification. No testbench of the project checks them yet.
+- The proofs of m013 and m017 need about 460 s of processor time each. On a
+  machine shared with other jobs, one run of ``make mutants`` stopped both at
+  the runner's limit of 900 s of wall-clock time, and both passed when run
+  again alone with the same scripts, in 33 minutes.
+- The spread bound of the trellis decoder's path metrics (receiver
+  specification, section Trellis decoder) is not proved. A proof of the
+  add-compare-select on free branch metrics of at most 8128, with an
+  unwrapped copy of the metrics, did not close. Bounded runs to four symbols
+  and k-induction over eight symbols stayed undecided after several minutes
+  with Yices, Bitwuzla, Boolector and ABC (pdr and bmc3). The proof
+  mz_tcs_pm_compare therefore holds only for metrics closer than 2^16, and
+  the bound itself is checked in simulation only, by the decoder's checker in
+  the Viterbi unit testbench.
+- The receive schedule proof (mz_rx_schedule) joins the decision unit's mode,
+  slicer and feedback equalizer in its own proof top, because the decision
+  unit's top is a placeholder. Once that top is built, the proof must use it.
+  Its simulation checker bound to ``mz_tcs`` checks the slot, the single
+  pulse and the error of the decision, but not that a decision follows every
+  z(n), which fails on the placeholder. The feedback equalizer's slot
+  properties have no simulation checker yet, because no testbench compiles
+  that module.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
-- The top-level testbench does not run the receiver's slicer and decoder
-  yet, so ``MON_PWR_E`` and ``MON_PM_GROWTH`` are not checked and the model's
-  MSE check sees e(n) = 0. The sequencer's export entry (the export bank
-  loaded from the feedback coefficients), the MSE check, the export timeout,
-  and the moves to SWITCHOVER and DATA are in the model and its self-test,
-  but no top-level test reaches them, because they need a far end. The
-  receive half of ``COMMIT_AT_INDEX`` is tested in manual DATA only. The full startup of two
-  instances is not written, as the back-to-back testbench is not on the main
-  branch yet.
+- The top-level testbench runs the decision model on every pair and feeds
+  the sequencer model its e(n), growth, data mode and export flags. With no
+  far end, the export flags stay clear, so ``HOLD_FAR``, ``FAR_ACK``,
+  ``FAR_MARKER``, ``ACK_SENT``, the export counters, the header's acknowledge
+  and the rate load are checked only at their reset values on a single
+  instance. The sequencer's export entry (the export bank loaded from the
+  feedback coefficients), the MSE check, the export timeout, and the moves
+  to SWITCHOVER and DATA are in the model and its self-test, but no
+  top-level test reaches them. The receive half of ``COMMIT_AT_INDEX`` is
+  tested in manual DATA only.
+- ``rx_path_metrics`` sees no tied best state while y(n) is held at zero,
+  only while the noise runs. The ties and wraps it counts are the model's, which the
+  design matches growth by growth and beat by beat, but no internal metric of
+  the design is read.
+- The decision scoreboard cannot check a DFE or FFE read that completes in
+  slots 0 to 10 unless a snapshot holds the set, because the updates with
+  e(n - 1) run in those slots.
 - A read that waits for a snapshot when a pair reset begins cannot be made
   through the single APB port, as with the echo window, so its abort is not
   checked.
-- ``seq_erle`` and ``los_ref_move`` run DUPLEX_TRAIN and DATA with the model
-  given e(n) = 0. Once the decision unit gives a slicer error, these states
-  need the receiver model's e(n) to keep the echo comparisons exact.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter through a channel.
 - The sequencer's timing where the specification leaves a cycle open

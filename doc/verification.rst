@@ -48,8 +48,12 @@ model. The modulo boundary test uses the same code to choose beats.
 
 Every APB access that completes is checked against a register reference:
 PSLVERR for every access, the read data for every register and coefficient
-window that is built, and the effect of every write. Tests add explicit checks
-on top of this for the cases they are about.
+window that is built, and the effect of every write. The counters,
+``IRQ_STATUS``, ``IRQ_SUMMARY``, the ``STATUS`` flags and ``TX_DATA_INDEX``
+must hold their new value from exactly the cycle that the interface
+specification gives, and ``irq_o``, ``pll_ref_pair_o`` and ``pll_ref_hold_o``
+are compared in every cycle of every test, on a master and on a slave chip.
+Tests add explicit checks on top of this for the cases they are about.
 
 The testbench ends each test with ``TEST PASSED: <name>`` or
 ``TEST FAILED: <name> (<n> errors)``. Each mismatch is reported with
@@ -68,47 +72,31 @@ accepts the outcomes listed here and checks everything else exactly.
 ============================================ ===============================================
 Item                                         What the testbench accepts
 ============================================ ===============================================
-Counters, ``IRQ_STATUS``, ``IRQ_SUMMARY``,   The value of the read cycle or of any of the
-``DAC_STARTED``, ``ADC_STARTED``             three cycles before it
-``irq_o``                                    Checked only where the last four cycles of
-                                             ``IRQ_STATUS`` and ``IRQ_ENABLE`` agree
-``pll_ref_pair_o``, ``pll_ref_hold_o``,      Checked on a master chip, one frame after a role
-``CHIP_STATUS``                              change and two frames after a ``REF_PAIR`` change.
-                                             On a slave chip, checked in every cycle of
-                                             ``pll_ref_failover`` by the five rules below,
-                                             and ``CHIP_STATUS`` must equal the outputs in
-                                             the cycle of the read.
-Slave chip, hold rises                       In the first cycle in which the pair in use is
-                                             not usable, which is the cycle after the
-                                             ``PAIR_CMD.RESET`` write completes, or slot 0
-                                             of the first frame in FAIL
-Slave chip, reference moves                  At the boundary that ends the frame of the first
-                                             hold cycle, to the lowest-numbered pair that was
-                                             in DATA through that frame. With no such pair,
-                                             at the boundary that ends the first frame in
-                                             which a pair is in DATA. Hold falls one frame
-                                             after the move.
-Slave chip, hold falls without a move        In the first cycle in which ``REF_PAIR`` is
-                                             usable again
-Slave chip, return to ``REF_PAIR``           From slot 0 of the frame after the first frame
-                                             in which that pair is in DATA, with hold low
-Slave chip, after the change of role         ``pll_ref_pair_o`` is ``REF_PAIR``. Hold is not
-                                             checked until that pair is first usable.
+``CNT_TX_UNDERRUN`` after ``CLEAR_COUNTERS`` Not checked until the next clear or pair reset
+in slot 31 or 32 of a frame with an          when the clear falls between the underrun in
+underrun                                     slot 31 and its count at the edge that ends
+                                             slot 32
+``SIGNAL_LOST``, ``CNT_SIGNAL_LOST``         The loss is taken as declared in slot 47 with
+                                             the move to SILENCE, so both read the new value
+                                             from slot 0 of the first frame in SILENCE
+``TX_DATA_INDEX`` after a ``RESET`` written  Not checked in slot 0 of the next frame, where
+in slot 47                                   the frame rule gives zero and the reset rule
+                                             the old value
 ``STATUS.TX_DATA``                           Checked once the state has been steady for two
                                              frames
 ``STATUS.TX_BITS``, ``STATUS.RX_BITS``       Not checked from a pair reset to the next
                                              ``COMMIT``, nor for three frames after an indexed
                                              commit
-``TX_DATA_INDEX``                            Within one below and two above the index of the
-                                             last DATA symbol sent (checked in ``apb_regs``)
 ``pll_phase_o``                              Checked to be zero in reset and in IDLE, and in
                                              every cycle where the decision scoreboard runs
 DFE and FFE windows                          Checked from a reset until the loop of the
                                              window first runs (the feedback equalizer in
                                              FAR_TRAIN or DUPLEX_TRAIN, the equalizer once
-                                             ``SEQ_STATUS.FFE_ON`` is set), and by the
+                                             ``SEQ_STATUS.FFE_ON`` is set), then by the
                                              decision scoreboard for reads that complete in
-                                             slots 11 to 47
+                                             slots 11 to 47, and in slots 0 to 10 while a
+                                             snapshot holds the set. Other reads in slots 0
+                                             to 10 are not checked.
 ``SEQ_CTRL.ENABLE`` written in frame n       The pair leaves IDLE for SILENCE at the end of
                                              frame n + 1, because the sequencer decides on
                                              the value in force in the frame that ends
@@ -121,21 +109,25 @@ A commit that clears ``MODE.MANUAL``         The sequencer takes over the state 
                                              counts at zero. An ECHO_TRAIN or FAR_TRAIN
                                              taken over is the role's first segment in
                                              that state.
-``MON_PWR_*``, ``SEQ_STATUS.ENERGY``         A read in slot 45 or later returns the update of
+``MON_*``, ``SEQ_STATUS.ENERGY``             A read in slot 45 or later returns the update of
                                              its own frame, an earlier read that of the frame
                                              before
 ``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
                                              before
-``MON_PWR_E``, ``MON_PM_GROWTH``             Not checked until the testbench runs the
-                                             receiver's slicer and decoder. The growth
-                                             monitor is checked as zero until the pair has
-                                             been in data mode.
-``EXPORT_STATUS``, ``CNT_EXPORT_*``          Zero until the pair has been in DFE_EXPORT or
-                                             SWITCHOVER since its reset. ``FAR_BITS`` is not
-                                             checked, as it has no reset value.
-``RX_PHASE``, ``RX_TIMING_INT``              Zero in reset and while the pair has been in
-                                             IDLE, SILENCE, FAIL or a following ECHO_TRAIN
-                                             for two frames, else not checked
+Sequencer, monitor and decision-side         Not checked in the frame of a
+registers                                    ``PAIR_CMD.RESET`` write, before or after it
+``EXPORT_STATUS``, ``CNT_EXPORT_*``          A read in slots 39 to 47 of frame n returns the
+                                             value after symbol n or after symbol n - 1, an
+                                             earlier read that after symbol n - 1.
+                                             ``ACK_SENT`` counts from the end of the frame of
+                                             the transmitter's pulse. ``FAR_BITS`` is checked
+                                             once ``HOLD_FAR`` is set, as it has no reset
+                                             value.
+``CNT_RX_OVERRUN``,                           Not checked in slots 46 and 47 while the
+``IRQ_STATUS.RX_OVERRUN``,                   reference FIFO is full with no pop in slot 45,
+``IRQ_SUMMARY``, ``irq_o``                   because the model decides the overrun only in
+                                             slot 47. ``irq_o`` is not checked in slot 0
+                                             after an overrun either.
 ``RX_DATA_INDEX``                            Checked in frames whose data mode equals that of
                                              the frame before. In manual DATA the receive
                                              side is in data mode from the first DATA frame.
@@ -145,7 +137,9 @@ Read of a held set before the hold           Completes in slot 0 of the next fra
 ``SNAP_RELEASE`` while a request waits       Cancels the request, as in one write
 ============================================ ===============================================
 
-The reference also makes these choices. A DAC strobe in the cycle of a shaper
+The reference also makes these choices. The acknowledge bit of an export
+frame's header is ``HOLD_FAR`` after the decision call of the frame in which
+the first sync symbol is formed. A DAC strobe in the cycle of a shaper
 write reads before the write. The ADC FIFO start decision includes a strobe in
 slot 47, and the ADC checks of a pair are dropped if that strobe decides the
 start. An indexed commit takes ``RATE.TX_BITS`` as it is when
@@ -155,7 +149,10 @@ commit changes the state. Tests avoid the few stimuli whose outcome the
 specification leaves open (a write to the export bank in the frame where export
 starts or ends, a command to a pair in reset), and the reference reports such a
 stimulus as a testbench error. On a slave chip, tests also avoid a change of
-``REF_PAIR`` and a return of ``REF_PAIR`` to DATA while hold is high.
+``REF_PAIR``, a return of ``REF_PAIR`` to DATA while hold is high, a loss of
+the new reference pair before hold is released, and a moved reference lost
+while ``REF_PAIR`` is usable but no pair is in DATA, where the specification
+does not name the target.
 
 Receive side
 ------------
@@ -205,7 +202,7 @@ after the read of its row, and a read must return the model's value.
 
 ``NLMS_P``, ``NLMS_G``, ``EC_PROD_LAST``, ``EC_UPD_LAST``, ``EC_PROD_TOTAL``,
 ``EC_UPD_TOTAL``, ``EC_STATUS``, ``CNT_EC_ACC_SAT`` and ``CNT_EC_COEF_SAT``
-are checked exactly, without the lag that the other counters get. A read in
+are checked exactly as well. A read in
 slot s of frame n must return P(n) from slot 3 on, g(n) from slot 21 on, and
 the values of pass n - 1 from slot 5 on, else those of the frame or pass
 before. The staged step and receiver settings (``NLMS_*``, ``RX_DC``) reach
@@ -250,8 +247,8 @@ windows.
 Decision side
 ~~~~~~~~~~~~~
 
-A test can also run the decision scoreboard (``mz_tb_rxd_ref``) on a pair.
-It then enables the model's decision call (``mz_model_rxd_symbol``), which
+The decision scoreboard (``mz_tb_rxd_ref``) runs on every pair in every
+test. It enables the model's decision call (``mz_model_rxd_symbol``), which
 the testbench makes in slot 47 right after the receive call of the same
 frame. From then on the model forms e(n) with its own slicer and hands it,
 with the filtered symbols, to the echo canceller's model, so the decision
@@ -282,10 +279,26 @@ Signal                     Type             Compared with the model
 
 The receive FIFO is followed with the model's beats. A beat enters at the
 edge that ends slot 45, and it is dropped as an overrun if the FIFO is full
-in that cycle before that cycle's pop. FFE and DFE window reads of a frame
-are compared with the model's taps after the decision call of that frame.
-The scoreboard has no sequencer or snapshot of its own, so the top-level
-tests run with the equalizer not started and no snapshot in force.
+in that cycle, unless a beat leaves in the same cycle. Each overrun raises
+``CNT_RX_OVERRUN`` and ``IRQ_STATUS.RX_OVERRUN`` in the register reference.
+FFE and DFE window reads of a frame are compared with the model's taps after
+the decision call of that frame. A read in slots 0 to 10 of a set held by a
+snapshot is compared at once with the taps of the call before. A window
+write reaches the model before the decision call of its frame if it
+completes before the slot in which the sum reads its tap, and again after
+the call, in slot order with the reads and the export bus, if it completes
+in or after the slot of the tap's update.
+
+The sequencer model takes the decision model's results of symbol n at the
+boundary that ends frame n: e(n), the data mode and its first symbol, the
+flags ``HOLD_FAR``, ``FAR_ACK`` and ``FAR_MARKER``, and the growth of symbol
+n - 1, which the growth monitor uses in frame n. ``ACK_SENT`` comes from the
+transmitter model, set at the end of the frame that sent the last symbol of
+an export frame whose acknowledge was set, and cleared at every entry into
+DFE_EXPORT. The reference checks ``MON_PWR_E``, ``MON_PM_GROWTH``,
+``EXPORT_STATUS``, ``CNT_EXPORT_GOOD``, ``CNT_EXPORT_BAD``, ``RX_PHASE``
+and ``RX_TIMING_INT`` against these records. ``RX_PHASE`` and
+``RX_TIMING_INT`` return Theta(n) and I(n) from slot 44 of frame n exactly.
 
 Test plan
 ---------
@@ -310,8 +323,9 @@ Test                         What it checks                                     
                              before the swap used by it, ``STATUS.SHP_BANK``.
 ``tx_underrun``              Beats withheld at chosen symbols, two in a row, and one    Transmit underrun, ``CNT_TX_UNDERRUN``,
                              offered after its window. Zero bits sent, the counter,     ``IRQ_STATUS``, ``IRQ_SUMMARY``,
-                             ``IRQ_STATUS.TX_UNDERRUN``, ``irq_o``, W1C and             ``irq_o``, W1C, ``CLEAR_COUNTERS``
-                             ``CLEAR_COUNTERS``.
+                             ``IRQ_STATUS.TX_UNDERRUN``, ``irq_o``, W1C and             ``irq_o``, W1C, ``CLEAR_COUNTERS``,
+                             ``CLEAR_COUNTERS``. The flag read in slots 32 and 33 and   cycle of the flag and the count
+                             the count in slots 32 and 35 of underrun frames.
 ``tx_long_jitter``           40,000 DATA symbols on every pair with jittered strobes    DAC FIFO, converter strobe jitter
                              and random payload gaps. Every DAC sample counted and
                              compared, ``CNT_DAC_UNDER`` read as zero every 5,000
@@ -329,7 +343,11 @@ Test                         What it checks                                     
                              the other pairs checked throughout, ``STATUS.IN_RESET``,
                              coefficient accesses refused up to the last cycle of the
                              reset and accepted in the first cycle after it, counters
-                             cleared.
+                             cleared. ``TX_DATA_INDEX`` and ``STATUS`` read two cycles
+                             after a pair reset write, ``IN_RESET`` in slots 45 and 0
+                             at the end of the reset, ``DAC_STARTED`` in slots 29 and
+                             32 of the first frame out of it, and ``ADC_STARTED`` in
+                             slots 45 and 0 around the next five boundaries.
 ``apb_regs``                 Reset values of every register (``STATUS`` in frame 0),    Register map, access types, PSLVERR
                              read-write fields, read-only writes, partial strobes,      rules, commits
                              unaligned and unmapped addresses (read data zero), out-of-
@@ -337,7 +355,12 @@ Test                         What it checks                                     
                              windows with random upper bits, staged readback,
                              ``COMMIT`` with a later write in the same frame,
                              ``COMMIT_AT_INDEX`` under DATA, and ``COMMIT`` cancelling
-                             a pending indexed commit.
+                             a pending indexed commit. ``STATE_CHANGE`` read in slot 45
+                             and slot 0 around a commit, ``TX_DATA_INDEX`` read in
+                             every slot.
+``tx_data_index``            One pair into manual DATA, to IDLE and back to DATA.       ``TX_DATA_INDEX``
+                             ``TX_DATA_INDEX`` read in the frames before, at the start
+                             and at the end of each run.
 ``dac_underflow_align``      A DAC strobe that comes early and finds the FIFO empty (an DAC FIFO start and underflow rules
                              extra strobe with the next regular one missing): zero for
                              that strobe, the next sample discarded, every later sample
@@ -389,7 +412,29 @@ Test                         What it checks                                     
                              point of the decision scoreboard compared, random FFE and
                              DFE window reads every 97 frames. Fails unless every
                              decision, growth and beat has been compared.
-``pll_ref_failover``         Slave chip with every pair in manual DATA. The             Reference selection on a slave chip,
+``rx_payload_backpressure``  All four pairs in manual DATA at 3 to 6 bits on the short  Receive FIFO depth, overrun rule,
+                             loop's echo path. The sinks are held from an empty FIFO    ``CNT_RX_OVERRUN``,
+                             for 16 frames, which must leave exactly 16 beats and no    ``IRQ_STATUS.RX_OVERRUN`` and ``irq_o``
+                             overrun, then for 40 frames, which must drop at least 23.
+                             Counter, flag and ``irq_o`` read against the reference,
+                             and every beat compared before and after.
+``rx_path_metrics``          All four pairs in manual DATA at 3 to 6 bits, first for    Modular path metrics through wraparound,
+                             300 symbols with ``RX_GAIN`` zero and the echo canceller   tied add-compare-selects and tied best
+                             frozen, so that y(n) is zero, midway between the subsets,  states at the top level
+                             then for 3,000 symbols with noise of 6,000 LSB standard
+                             deviation added at the ADC. Every growth and beat against
+                             the model. Fails unless, on each pair, the model counts at
+                             least 100 tied add-compare-selects and 10 symbols with a
+                             tied best state, and the best metric wraps at least 10
+                             times.
+``rx_snapshot_loops``        All four pairs through ECHO_TRAIN, FAR_TRAIN with the      Snapshot of running FFE and DFE sets,
+                             equalizer started after 64 symbols, and DUPLEX_TRAIN. On   reads that wait for the hold
+                             pair 0 a snapshot of both sets requested in every slot,
+                             with an FFE and a DFE read issued right after the request,
+                             reads in a random slot of the held frame and reads after
+                             the release, each against the model's taps.
+``pll_ref_failover``         Change to a slave chip with every pair in IDLE, where hold Reference selection on a slave chip,
+                             rises in slot 1, then every pair in manual DATA. The
                              ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
                              47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair
                              FAR_TRAIN, reset with ``REF_AUTO`` clear, and reset with
@@ -398,7 +443,9 @@ Test                         What it checks                                     
                              FAR_TRAIN (no return) to DATA (return). Both outputs
                              compared in every cycle, ``CHIP_STATUS`` read in each
                              interval, every change of the outputs listed, and the
-                             other pairs' DAC samples counted.
+                             other pairs' DAC samples counted. Then every pair to
+                             IDLE, back to master (hold falls in slot 1) and a new
+                             ``REF_PAIR`` on the master.
 ``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
                              read-only writes and the staged and active copies of every staging, reset values, pair reset
                              sequencer, receiver and monitor register. The FFE
@@ -949,6 +996,57 @@ Test                             What it checks
 A start metric of 16000 in place of 16256 is not seen by these tests. The
 exact start values are checked by the model's self-test only.
 
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys job for each ``.sby`` file in ``formal/``,
+with Yices as the solver. A job passes only when it ends with PASS within the
+time-out of ``formal/formal.mk``. Each proof top starts in reset and leaves
+every input free that no assumption names. The proof front end reads
+immediate assertions and clocked ``assert property`` of one expression, so the
+properties are written in that form in ``formal/``. The same properties run in
+the simulator as concurrent assertions, either by binding the property module
+itself or through a checker of their own in ``rtl/checkers/``.
+
+================== ================================================ ================ ========
+Job                What it proves                                   Kind and depth   Time
+================== ================================================ ================ ========
+mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  21 s
+                   RAM reads and write-back, delta loads and uses,
+                   reduction, rounding and estimate slots
+mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  74 s
+mz_nlms_step       Step control gain hold and load slots            k-induction, 28  25 s
+mz_nlms_update     Step control update condition                    k-induction, 56  5 s
+mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  15 s
+                   38 and once a frame, the decision and error
+                   pulses only in slot 40 and once a frame, after
+                   z(n), xf only in slot 31, equalizer writes only
+                   in slots 0 to 10, feedback writes only in slots
+                   0 to 7 and only after a decision in the frame
+                   before, the feedback step loaded in slot 41,
+                   the feedback sum rounded in slots 8 to 35, and
+                   the equalizer's error always that of the last
+                   decision slot (zero without a decision)
+mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   6 s
+                   the candidate that is smaller as an unwrapped
+                   number, and the first level of the best-state
+                   search keeps the smaller state, for every pair
+                   of 17-bit metrics whose unwrapped values differ
+                   by less than 2^16
+================== ================================================ ================ ========
+
+The times are those of one ``make formal`` run. In mz_rx_schedule the decision
+unit's mode, slicer and feedback equalizer are joined in the proof top as the
+receiver specification connects them, because the decision unit's top is not
+built yet. The slicer takes z(n) with a free value and a free feedback sum, so
+the proof covers every value and keeps the multipliers out. In
+mz_tcs_pm_compare the metrics of the add-compare-select are any values the
+registers can hold, and the branch metrics are free.
+
+The spread bound of the receiver specification (no two compared metrics
+2^16 or more apart) is not proved, so mz_tcs_pm_compare holds under that
+bound as an assumption. The known issues list the attempt.
+
 Mutants
 -------
 
@@ -985,7 +1083,8 @@ the function, to the unit of one miter, and counts it only when the proof
 ends with a counterexample. The receiver front end's miter (m021, m022)
 refutes the echo estimate added in place of subtracted. Its counterexample
 at step 49 shows the step control's outputs apart while the compared port
-fields agree, so the comparison through the step control is live. abc pdr
-took 502 s of wall-clock time and 193 s of processor time on a loaded
-machine. The echo canceller's miter failed the same check when it was run
+fields agree, so the comparison through the step control is live. Run by
+hand with the same script, abc pdr took 502 s of wall-clock time and 193 s
+of processor time on a loaded machine. Under a heavier load the runner
+stopped the same check at its 900 s limit and counted it as failed. The echo canceller's miter failed the same check when it was run
 by hand, but that planted fault is not recorded.

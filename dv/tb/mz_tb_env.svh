@@ -5,6 +5,7 @@ localparam int unsigned DAC_WRITE_LAST_SLOT = 31;
 localparam int unsigned BEAT_LAST_SLOT = 31;
 localparam int unsigned ADC_DRAIN1_SLOT = 8;
 localparam int unsigned ADC_DRAIN0_SLOT = 20;
+localparam int unsigned SATURATION_LOAD_SLOT = 4;
 
 class mz_tb_env;
   virtual mz_tb_if vif;
@@ -13,7 +14,6 @@ class mz_tb_env;
   mz_tb_payload payload;
   mz_tb_pair_ref pairs[TB_PAIRS];
   mz_tb_regs regs;
-  // Slave reference checks, made by the tests that need them
   mz_tb_timing_ref timing;
 
   // Cycle in progress and its place in the frame
@@ -40,7 +40,8 @@ class mz_tb_env;
     strobes = new(vif);
     payload = new(vif);
     for (int p = 0; p < TB_PAIRS; p++) pairs[p] = new(p);
-    regs = new(pairs);
+    regs   = new(pairs);
+    timing = new(pairs, regs);
   endfunction
 
   // Inputs at the falling edge
@@ -134,7 +135,7 @@ class mz_tb_env;
         pairs[p].tx.role = 0;
       end
       regs.reset();
-      if (timing != null) timing.reset();
+      timing.reset();
       apb.abort();
       payload.reset();
     end
@@ -215,7 +216,7 @@ class mz_tb_env;
       tb_error($sformatf("pair %0d: rx_payload_valid_o high in reset", p));
     end
     if ((pr.in_reset || (pr.state_act == ST_IDLE && pr.state_prev == ST_IDLE)) &&
-        vif.pll_phase_o[p] !== '0) begin
+        vif.pll_phase_o[p] !== (pr.phase_hold ? pr.phase_prev : 16'd0)) begin
       tb_error($sformatf(
                "pair %0d: pll_phase_o 0x%04h while the timing loop is off", p, vif.pll_phase_o[p]));
     end
@@ -226,35 +227,23 @@ class mz_tb_env;
     return !pr.in_reset && pr.data_next && slot <= BEAT_LAST_SLOT && !pr.beat_taken;
   endfunction
 
-  // irq_o follows the registers one cycle later; allow the event pipeline a few cycles
+  // irq_o follows IRQ_SUMMARY one cycle later
   function void check_irq();
-    bit value[LAG];
-    for (int l = 1; l < LAG; l++) begin
-      value[l] = 0;
-      for (int p = 0; p < TB_PAIRS; p++) value[l] |= pairs[p].hist_req[l];
+    bit expected = 0;
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      if (pairs[p].rxd.overrun_open(slot) || (slot == 0 && pairs[p].rxd.overrun_now)) return;
+      expected |= pairs[p].req_prev;
     end
-    for (int l = 2; l < LAG; l++) if (value[l] != value[1]) return;
     irq_checks++;
-    if (vif.irq_o !== value[1]) begin
+    if (vif.irq_o !== expected) begin
       tb_error($sformatf(
-               "irq_o %b, expected %b (frame %0d slot %0d)", vif.irq_o, value[1], frame, slot));
+               "irq_o %b, expected %b (frame %0d slot %0d)", vif.irq_o, expected, frame, slot));
     end
   endfunction
 
   function void check_chip_outputs();
-    if (timing != null) begin
-      timing.frame0_cycle = frame0_cycle;
-      timing.cycle(cycle, frame, slot, vif.pll_ref_pair_o, vif.pll_ref_hold_o);
-    end
-    if (regs.ref_status_on || !regs.chip_status_known()) return;
-    if (vif.pll_ref_hold_o !== 1'b0 || vif.pll_ref_pair_o !== regs.ref_pair) begin
-      tb_error($sformatf(
-               "master chip: pll_ref_hold_o %b pll_ref_pair_o %0d, expected 0 and %0d",
-               vif.pll_ref_hold_o,
-               vif.pll_ref_pair_o,
-               regs.ref_pair
-               ));
-    end
+    timing.frame0_cycle = frame0_cycle;
+    timing.cycle(cycle, frame, slot, vif.pll_ref_pair_o, vif.pll_ref_hold_o);
   endfunction
 
   // Read of a held FFE or DFE set, from its first access cycle on
@@ -347,11 +336,16 @@ class mz_tb_env;
 
     // Run the decision side with the sequencer's equalizer start and the
     // snapshots in force
-    pr.rxd.model_symbol(frame, mz_model_seq_status(p)[SEQ_FFE_ON],
+    pr.rxd.model_symbol(frame, mz_model_seq_status(p) [SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);
+    if (pr.rxd.overrun_now) pr.raise(IRQ_RX_OVERRUN, CNT_RX_OVERRUN);
     pr.d1 = 0;
     pr.d0 = 0;
+    if (pr.rx.last_saturations != 0) begin
+      pr.saturation_pend  = 1;
+      pr.saturation_frame = frame + 1;
+    end
   endfunction
 
   function void observe_decisions(int p);
@@ -365,12 +359,15 @@ class mz_tb_env;
     obs.dfe_export = vif.obs_dfe_export[p];
     obs.status = vif.obs_tcs_status[p];
     obs.event_pulse = vif.obs_tcs_event[p];
-    obs.phase = vif.pll_phase_o[p];
+    // Compare the first reset cycle's held phase word above, not here
+    obs.phase = pairs[p].phase_hold ? 16'd0 : vif.pll_phase_o[p];
     obs.rx_valid = vif.rx_payload_valid_o[p];
     obs.rx_data = vif.rx_payload_data_o[p];
     obs.rx_bits = vif.rx_payload_bits_o[p];
     obs.rx_ready = vif.rx_payload_ready_i[p];
     pairs[p].rxd.observe(obs, frame, slot, pairs[p].in_reset);
+    pairs[p].phase_hold = 0;
+    pairs[p].phase_prev = vif.pll_phase_o[p];
   endfunction
 
   function void datapath_cycle(int p);
@@ -401,9 +398,21 @@ class mz_tb_env;
       pr.beat = int'(vif.tx_payload_data_i[p]);
       pr.beats++;
     end
+    // Flag and count one cycle after the underrun
     if (slot == BEAT_LAST_SLOT && pr.data_next && !pr.beat_taken) begin
-      pr.raise(IRQ_TX_UNDERRUN, CNT_TX_UNDERRUN);
+      pr.underrun_pend = 1;
+      pr.underrun_edge = 1;
       pr.underruns++;
+    end
+    if (slot == BEAT_LAST_SLOT + 1 && pr.underrun_pend) begin
+      pr.raise(IRQ_TX_UNDERRUN, CNT_TX_UNDERRUN);
+      pr.underrun_pend = 0;
+    end
+
+    // Saturation counts of the last pass
+    if (slot == SATURATION_LOAD_SLOT && pr.saturation_pend && frame == pr.saturation_frame) begin
+      pr.raise_flag(IRQ_SATURATION);
+      pr.saturation_pend = 0;
     end
 
     // ADC FIFO
@@ -424,7 +433,6 @@ class mz_tb_env;
     // The role changes after every symbol formed under the old one
     if (regs.role_stage != regs.role_act) begin
       regs.role_act = regs.role_stage;
-      regs.role_change_frame = frame + 1;
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_model_set_role(p, int'(regs.role_act));
         pairs[p].tx.role = int'(regs.role_act);
@@ -445,7 +453,11 @@ class mz_tb_env;
     bit manual_next = pr.manual_act;
     bit committed = 0;
     bit tx_data_sent = pr.last_kind == KIND_DATA;
+    bit ack_pulse = pr.last_kind == KIND_EXPORT && pr.header_ack &&
+        pr.last_export_pos == EXPORT_FRAME_SYMBOLS - 1;
     bit rx_first;
+    bit rx_data;
+    int flags;
 
     if (pr.in_reset) begin
       pr.dac_valid = 0;
@@ -485,11 +497,26 @@ class mz_tb_env;
       pr.cai_rx_pend = 0;
     end
 
+    // ACK_SENT from the end of the frame that sent the last symbol of an
+    // acknowledging export frame
+    if (ack_pulse) pr.ack_sent = 1;
+    if (pr.ack_sent) pr.rxd.set_ack_sent(frame);
+
     // Sequencer and monitors with the results of the symbol that ends
-    rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+    if (pr.rxd.enabled) begin
+      rx_data  = pr.rxd.rx_data != 0;
+      rx_first = rx_data && pr.rxd.data_index == 0;
+      flags    = pr.rxd.flags;
+    end else begin
+      rx_data  = pr.rx_data_mode;
+      rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+      flags    = 0;
+    end
     mz_model_seq_symbol(p, int'(regs.role_act), int'(pr.manual_act), int'(manual_next), forced,
-                        pr.rx.last_dg0, pr.rx.last_res0, 0, 0, 0, int'(rx_first),
-                        int'(pr.rx_data_mode), 0, 0, 0, 0, int'(tx_data_sent), new_state, events);
+                        pr.rx.last_dg0, pr.rx.last_res0, pr.rxd.e, pr.rxd.growth_before_valid,
+                        pr.rxd.growth_before, int'(rx_first), int'(rx_data), flags & 1,
+                        (flags >> 1) & 1, (flags >> 2) & 1, int'(pr.ack_sent), int'(tx_data_sent),
+                        new_state, events);
     pr.seq_symbols++;
     for (int m = 0; m < MONITORS; m++) pr.mon_rec[frame][m] = mz_model_seq_monitor(p, m);
     pr.energy_rec[frame] = mz_model_seq_status(p) >> SEQ_ENERGY & 1;
@@ -526,6 +553,7 @@ class mz_tb_env;
       pr.growth_seen   = 1;
     end
     if (new_state inside {ST_DFE_EXPORT, ST_SWITCHOVER}) pr.export_seen = 1;
+    if (new_state == ST_DFE_EXPORT && pr.state_prev != ST_DFE_EXPORT) pr.ack_sent = 0;
     if (new_state inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN}) pr.dfe_known = 0;
     if (pr.rx_data_mode && pr.cai_rx_pend && 32'(frame + 1 - pr.rx_data_frame) == pr.cai_index)
     begin
@@ -545,12 +573,16 @@ class mz_tb_env;
     int x;
     int dac[4];
     int tx_data;
+    int export_ack;
     int unsigned used_beat = beat_valid ? (beat & ((1 << bits) - 1)) : 0;
     int kind;
 
-    mz_model_tx_symbol(p, state, bits, 0, int'(beat_valid), int'(used_beat), pr.bank, x, dac[0],
-                       dac[1], dac[2], dac[3], tx_data);
+    // The header's acknowledge is HOLD_FAR as it is when the first sync bit is formed
+    export_ack = pr.rxd.enabled ? pr.rxd.flags & 1 : 0;
+    mz_model_tx_symbol(p, state, bits, export_ack, int'(beat_valid), int'(used_beat), pr.bank, x,
+                       dac[0], dac[1], dac[2], dac[3], tx_data);
     kind = mz_model_tx_kind(p);
+    if (kind == KIND_EXPORT && mz_model_export_pos(p) == 0) pr.header_ack = export_ack != 0;
     if (!fresh && tx_data != int'(pr.data_next)) begin
       tb_error($sformatf(
                "pair %0d symbol %0d: model DATA=%0d, rules give %0d (state %0d)",
@@ -581,7 +613,16 @@ class mz_tb_env;
     pr.last_marker_pos = mz_model_marker_pos(p);
     pr.last_export_pos = mz_model_export_pos(p);
     pr.last_data_index = mz_model_tx_data_index(p);
-    pr.dac_sym = dac;
+    if (!fresh && tx_data != 0 && pr.last_data_index != pr.tx_index) begin
+      tb_error($sformatf(
+               "testbench: pair %0d symbol %0d has model index %0d, TX_DATA_INDEX gave %0d",
+               p,
+               frame + 1,
+               pr.last_data_index,
+               pr.tx_index
+               ));
+    end
+    pr.dac_sym   = dac;
     pr.dac_valid = 1;
     pr.rx.expect_symbol(frame + 1, x, kind != KIND_ZERO);
 
@@ -604,14 +645,16 @@ class mz_tb_env;
     if (pr.in_reset) begin
       pr.data_next = 0;
       pr.bits_next = 0;
+      pr.tx_index  = 0;
       return;
     end
     data = pr.state_act == ST_DATA ||
         (pr.state_act == ST_SWITCHOVER && pr.state_prev == ST_SWITCHOVER &&
          (pr.last_kind == KIND_DATA ||
           (pr.last_kind == KIND_MARKER && pr.last_marker_pos == MARKER_LAST)));
+    index = pr.last_kind == KIND_DATA ? pr.last_data_index + 1 : 0;
+    pr.tx_index = data ? index : 0;
     if (data && pr.cai_tx_pend) begin
-      index = pr.last_kind == KIND_DATA ? pr.last_data_index + 1 : 0;
       if (32'(index) == pr.cai_index) begin
         pr.tx_act = pr.cai_tx_bits;
         pr.cai_tx_pend = 0;
@@ -675,6 +718,11 @@ class mz_tb_env;
             regs.unchecked,
             irq_checks,
             global_resets
+            ));
+    tb_info($sformatf(
+            "pll_ref_pair_o and pll_ref_hold_o compared in %0d master and %0d slave cycles",
+            timing.master_cycles,
+            timing.slave_cycles
             ));
     for (int p = 0; p < TB_PAIRS; p++) pairs[p].rx.report();
     for (int p = 0; p < TB_PAIRS; p++) pairs[p].rxd.report();

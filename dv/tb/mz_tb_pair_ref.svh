@@ -1,7 +1,5 @@
 // Reference state of one pair
 
-localparam int unsigned LAG = 4;
-
 class mz_tb_pair_ref;
   int pair;
 
@@ -40,6 +38,15 @@ class mz_tb_pair_ref;
   bit [IRQ_W-1:0] irq_status;
   bit [IRQ_W-1:0] irq_enable;
   int unsigned cnt[COUNTERS];
+  bit [COUNTERS-1:0] cnt_open;
+
+  // Events and clears of the cycle in progress
+  bit [IRQ_W-1:0] raised_now;
+  bit clear_now;
+  bit underrun_pend;
+  bit underrun_edge;
+  bit saturation_pend;
+  longint unsigned saturation_frame;
 
   // Coefficient banks
   int shp[2][SHP_WORDS];
@@ -60,6 +67,7 @@ class mz_tb_pair_ref;
   int last_marker_pos;
   int last_export_pos;
   int last_data_index;
+  int tx_index;
 
   // Converters
   mz_tb_dac_fifo dac;
@@ -68,16 +76,18 @@ class mz_tb_pair_ref;
   // The DAC port is a flop, so it shows its last sample in the first reset cycle
   bit dac_hold;
   int dac_hold_value;
+  // So is the phase word, which keeps the word of the cycle before
+  bit phase_hold;
+  bit [15:0] phase_prev;
   bit adc_strobe_last_slot;
 
   // Transmitter formulas
   mz_tb_tx_ref tx;
 
-  // Receive side: samples drained in this frame and the scoreboards; the
-  // decision side runs only in tests that ask for it
+  // Receive side: samples drained in this frame and the scoreboards
   mz_tb_rx_ref rx;
   mz_tb_rxd_ref rxd;
-  bit rxd_on;
+  bit rxd_on = 1;
   int d1;
   int d0;
 
@@ -110,6 +120,9 @@ class mz_tb_pair_ref;
   longint unsigned rx_data_frame;
   bit growth_seen;
   bit export_seen;
+  // Acknowledge bit of the export frame being sent, and ACK_SENT
+  bit header_ack;
+  bit ack_sent;
   bit timing_clear_rec[longint unsigned];
   bit timing_zero;
   longint unsigned seq_symbols;
@@ -130,12 +143,15 @@ class mz_tb_pair_ref;
   bit ffe_known;
   bit dfe_known;
 
-  // Event-driven fields of the last LAG cycles, index 0 is now
-  int unsigned hist_cnt[LAG][COUNTERS];
-  bit [IRQ_W-1:0] hist_irq[LAG];
-  bit hist_req[LAG];
-  bit hist_dac_started[LAG];
-  bit hist_adc_started[LAG];
+  // Register values seen in the next cycle, and the request of the cycle before
+  bit req_now;
+  bit req_prev;
+  bit dac_started_view;
+  bit adc_started_view;
+  int tx_index_view;
+  bit tx_index_open;
+  bit reset_written;
+  bit reset_in_last_slot;
 
   // Phase 0 of the shaper passes x(n) through unscaled
   bit boundary_identity;
@@ -223,6 +239,13 @@ class mz_tb_pair_ref;
       if (offset == REG_SNAP_SEL || offset inside {[REG_RX_FFE_REF : REG_RX_TIMING]}) continue;
       mz_model_seq_set(pair, int'(offset), seq_act[offset]);
     end
+
+    // Receiver settings in force
+    mz_model_rxd_set_ffe(pair, int'(seq_act[REG_RX_FFE_CTRL][4:0]), sext24(
+                         seq_act[REG_RX_FFE_REF][23:0]), int'(seq_act[REG_RX_FFE_CTRL][12:8]));
+    mz_model_rxd_set_dfe(pair, int'(seq_act[REG_RX_DFE_CTRL][4:0]));
+    mz_model_rxd_set_timing(pair, int'(seq_act[REG_RX_TIMING][4:0]),
+                            int'(seq_act[REG_RX_TIMING][12:8]), int'(seq_act[REG_RX_TIMING][16]));
   endfunction
 
   // SEQ_CTRL into the model at the boundary after its write
@@ -286,6 +309,13 @@ class mz_tb_pair_ref;
     bank = 0;
     irq_status = '0;
     foreach (cnt[i]) cnt[i] = 0;
+    cnt_open = '0;
+    raised_now = '0;
+    clear_now = 0;
+    underrun_pend = 0;
+    underrun_edge = 0;
+    saturation_pend = 0;
+    reset_written = 0;
     foreach (shp[b, j]) shp[b][j] = 0;
     foreach (pre_stage[k]) begin
       pre_stage[k] = 0;
@@ -300,6 +330,7 @@ class mz_tb_pair_ref;
     last_marker_pos = -1;
     last_export_pos = -1;
     last_data_index = -1;
+    tx_index = 0;
     dac.reset();
     adc.reset();
     d1 = 0;
@@ -317,6 +348,8 @@ class mz_tb_pair_ref;
     timing_zero = 1;
     growth_seen = 0;
     export_seen = 0;
+    header_ack = 0;
+    ack_sent = 0;
     snap_sets = '0;
     snap_req_pend = 0;
     snap_rel_pend = 0;
@@ -328,9 +361,10 @@ class mz_tb_pair_ref;
   endfunction
 
   // Pair reset from the cycle after the write
-  function void pair_reset(longint unsigned frame);
+  function void pair_reset(longint unsigned frame, int slot);
     dac_hold = 1;
     dac_hold_value = dac.port;
+    phase_hold = 1;
     datapath_reset();
     in_reset = 1;
     reset_end_frame = frame + 1;
@@ -338,31 +372,57 @@ class mz_tb_pair_ref;
     rate_known = 0;
     mz_model_pair_reset(pair);
     rx.reset(frame + 2);
+    reset_written = 1;
+    reset_in_last_slot = slot == TB_SLOTS - 1;
     rxd.reset(frame + 2);
   endfunction
 
+  // Event at the edge that ends this cycle. At that edge the flag wins over a write of one
+  // and CLEAR_COUNTERS wins over the count.
   function void raise(int irq_bit, counter_e counter);
+    raise_flag(irq_bit);
+    if (!clear_now) cnt[counter]++;
+  endfunction
+
+  function void raise_flag(int irq_bit);
     irq_status[irq_bit] = 1;
-    cnt[counter]++;
+    raised_now[irq_bit] = 1;
+  endfunction
+
+  // Write of one to IRQ_STATUS
+  function void clear_flags(bit [IRQ_W-1:0] bits);
+    irq_status &= ~(bits & ~raised_now);
+  endfunction
+
+  function void clear_counters();
+    foreach (cnt[i]) cnt[i] = 0;
+    cnt_open  = '0;
+    clear_now = 1;
+    // A clear between the underrun's event and its count leaves that count open
+    if (underrun_edge) cnt_open[CNT_TX_UNDERRUN] = 1;
   endfunction
 
   function bit request();
     return (irq_status & irq_enable) != '0;
   endfunction
 
+  // End of a cycle: register values of the next one
   function void push_history();
-    for (int l = LAG - 1; l > 0; l--) begin
-      hist_cnt[l] = hist_cnt[l-1];
-      hist_irq[l] = hist_irq[l-1];
-      hist_req[l] = hist_req[l-1];
-      hist_dac_started[l] = hist_dac_started[l-1];
-      hist_adc_started[l] = hist_adc_started[l-1];
+    req_prev = req_now;
+    req_now = request();
+    tx_index_open = 0;
+    if (reset_written) begin
+      // Start flags and index keep their value for one cycle after the reset write
+      reset_written = 0;
+      tx_index_open = reset_in_last_slot;
+    end else begin
+      dac_started_view = dac.started;
+      adc_started_view = adc.started;
+      tx_index_view = tx_index;
     end
-    hist_cnt[0] = cnt;
-    hist_irq[0] = irq_status;
-    hist_req[0] = request();
-    hist_dac_started[0] = dac.started;
-    hist_adc_started[0] = adc.started;
+    raised_now = '0;
+    clear_now  = 0;
+    if (!underrun_pend) underrun_edge = 0;
   endfunction
 
   // Whether the export bank is being sent, and whether that is certain

@@ -14,12 +14,8 @@ class mz_tb_regs;
   bit role_act;
   logic [1:0] ref_pair;
   bit ref_auto;
-  longint unsigned ref_change_frame;
-  longint unsigned role_change_frame;
 
-  // Slave chip's reference outputs, from the timing reference when it runs
-  bit ref_status_on;
-  bit ref_status_hold_known;
+  // Reference outputs expected in this cycle, which CHIP_STATUS returns
   logic [1:0] ref_in_use;
   bit ref_hold;
 
@@ -60,9 +56,8 @@ class mz_tb_regs;
     role_act = 0;
     ref_pair = '0;
     ref_auto = 1;
-    ref_change_frame = 0;
-    role_change_frame = 0;
-    ref_status_on = 0;
+    ref_in_use = '0;
+    ref_hold = 0;
     effect_valid = 0;
     seq_reads.delete();
   endfunction
@@ -73,14 +68,8 @@ class mz_tb_regs;
     return int'((offset - base) / 4);
   endfunction
 
-  // The reference outputs are checked on a master chip once role and pair have settled
-  function bit chip_status_known();
-    return !role_act && !role_stage && frame >= ref_change_frame + 2 &&
-        frame >= role_change_frame + 1;
-  endfunction
-
-  // Expected read data of a pair register at a lag of some cycles
-  function logic [31:0] pair_read(int p, int unsigned offset, int lag, output logic [31:0] mask,
+  // Expected read data of a pair register in this cycle
+  function logic [31:0] pair_read(int p, int unsigned offset, output logic [31:0] mask,
                                   output bit known);
     mz_tb_pair_ref pr = pairs[p];
     logic [31:0] value = '0;
@@ -114,8 +103,8 @@ class mz_tb_regs;
         value[STATUS_SHP_BANK] = pr.in_reset ? 1'b0 : 1'(pr.bank);
         value[STATUS_IN_RESET] = pr.in_reset;
         value[STATUS_SNAP_IN_FORCE] = pr.snap_force;
-        value[STATUS_DAC_STARTED] = pr.hist_dac_started[lag];
-        value[STATUS_ADC_STARTED] = pr.hist_adc_started[lag];
+        value[STATUS_DAC_STARTED] = pr.dac_started_view;
+        value[STATUS_ADC_STARTED] = pr.adc_started_view;
         if (pr.adc.start_ambiguous) mask[STATUS_ADC_STARTED] = 0;
         value[STATUS_TX_DATA] = pr.state_act == ST_DATA;
         if (pr.in_reset || pr.state_act != pr.state_prev || pr.state_prev != pr.state_prev2 ||
@@ -123,9 +112,15 @@ class mz_tb_regs;
           mask[STATUS_TX_DATA] = 0;
         end
       end
-      REG_IRQ_STATUS: value = 32'(pr.hist_irq[lag]);
+      REG_IRQ_STATUS: begin
+        value = 32'(pr.irq_status);
+        if (pr.rxd.overrun_open(slot)) mask[IRQ_RX_OVERRUN] = 0;
+      end
       REG_IRQ_ENABLE: value = 32'(pr.irq_enable);
-      REG_TX_DATA_INDEX: known = 0;
+      REG_TX_DATA_INDEX: begin
+        value = 32'(pr.tx_index_view);
+        known = !pr.tx_index_open;
+      end
       REG_RX_DATA_INDEX: begin
         if (pr.in_reset || !pr.rx_data_rec.exists(
                 frame
@@ -137,7 +132,7 @@ class mz_tb_regs;
           value = 32'(frame - pr.rx_data_frame) + 32'(slot > RX_INDEX_SLOT);
         end
       end
-      REG_CNT_SIGNAL_LOST: value = pr.hist_cnt[lag][CNT_SIGNAL_LOST];
+      REG_CNT_SIGNAL_LOST: value = pr.cnt[CNT_SIGNAL_LOST];
       REG_CNT_EXPORT_GOOD, REG_CNT_EXPORT_BAD: known = !pr.export_seen;
       REG_EXPORT_STATUS: begin
         known = !pr.export_seen;
@@ -148,15 +143,21 @@ class mz_tb_regs;
             (pr.timing_clear_rec.exists(frame) && pr.timing_clear_rec.exists(frame - 1) &&
              pr.timing_clear_rec[frame] && pr.timing_clear_rec[frame-1]);
       end
-      REG_CNT_TX_UNDERRUN: value = pr.hist_cnt[lag][CNT_TX_UNDERRUN];
-      REG_CNT_RX_OVERRUN: value = pr.hist_cnt[lag][CNT_RX_OVERRUN];
-      REG_CNT_DAC_UNDER: value = pr.hist_cnt[lag][CNT_DAC_UNDER];
+      REG_CNT_TX_UNDERRUN: begin
+        value = pr.cnt[CNT_TX_UNDERRUN];
+        known = !pr.cnt_open[CNT_TX_UNDERRUN];
+      end
+      REG_CNT_RX_OVERRUN: begin
+        value = pr.cnt[CNT_RX_OVERRUN];
+        known = !pr.rxd.overrun_open(slot);
+      end
+      REG_CNT_DAC_UNDER: value = pr.cnt[CNT_DAC_UNDER];
       REG_CNT_ADC_OVER: begin
-        value = pr.hist_cnt[lag][CNT_ADC_OVER];
+        value = pr.cnt[CNT_ADC_OVER];
         if (pr.adc.start_ambiguous) known = 0;
       end
       REG_CNT_ADC_UNDER: begin
-        value = pr.hist_cnt[lag][CNT_ADC_UNDER];
+        value = pr.cnt[CNT_ADC_UNDER];
         if (pr.adc.start_ambiguous) known = 0;
       end
       default: begin
@@ -191,7 +192,7 @@ class mz_tb_regs;
     return value;
   endfunction
 
-  function logic [31:0] global_read(int unsigned offset, int lag, output logic [31:0] mask,
+  function logic [31:0] global_read(int unsigned offset, output logic [31:0] mask,
                                     output bit known);
     logic [31:0] value = '0;
     mask  = '1;
@@ -200,18 +201,13 @@ class mz_tb_regs;
       REG_ID: value = ID_VALUE;
       REG_VERSION: value = VERSION_VALUE;
       REG_CHIP_CTRL: value = {28'h0, ref_auto, ref_pair, role_stage};
-      REG_CHIP_STATUS: begin
-        value = {29'h0, 1'b0, ref_pair};
-        if (ref_status_on) begin
-          value   = {29'h0, ref_hold, ref_in_use};
-          mask[2] = ref_status_hold_known;
-        end else if (!chip_status_known()) begin
-          known = 0;
-        end
-      end
+      REG_CHIP_STATUS: value = {29'h0, ref_hold, ref_in_use};
       REG_FRAME_COUNT: value = 32'(frame);
       REG_IRQ_SUMMARY: begin
-        for (int p = 0; p < TB_PAIRS; p++) value[p] = pairs[p].hist_req[lag];
+        for (int p = 0; p < TB_PAIRS; p++) begin
+          value[p] = pairs[p].request();
+          if (pairs[p].rxd.overrun_open(slot)) mask[p] = 0;
+        end
       end
       REG_PAIRS: value = PAIRS_VALUE;
       default: known = 0;
@@ -480,7 +476,10 @@ class mz_tb_regs;
       pairs[int'(addr/PAIR_STRIDE)-1].rx.read_reg(addr % PAIR_STRIDE, frame, slot, rdata);
       return;
     end
-    if (!exp_err && addr >= PAIR_STRIDE && is_seq_deferred(addr % PAIR_STRIDE)) begin
+    if (!exp_err && addr >= PAIR_STRIDE && decision_window_read(addr, rdata)) return;
+    if (!exp_err && addr >= PAIR_STRIDE && deferred(
+            int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE
+        )) begin
       seq_read_later(int'(addr / PAIR_STRIDE) - 1, addr % PAIR_STRIDE, rdata);
       return;
     end
@@ -498,34 +497,28 @@ class mz_tb_regs;
     check_read(addr, rdata);
   endfunction
 
-  // Compare read data with the reference now or up to LAG-1 cycles before
+  // Compare read data with the reference of the read cycle
   function void check_read(logic [15:0] addr, logic [31:0] rdata);
     area_e area;
     int p;
     int unsigned offset;
     logic [31:0] mask;
     logic [31:0] value;
-    logic [31:0] first;
     bit known;
-    bit matched = 0;
 
     void'(decode(addr, area, p, offset));
-    for (int lag = 0; lag < LAG; lag++) begin
-      if (area == AREA_GLOBAL) value = global_read(offset, lag, mask, known);
-      else value = pair_read(p, offset, lag, mask, known);
-      if (!known) begin
-        unchecked++;
-        return;
-      end
-      if (lag == 0) first = value;
-      if ((rdata & mask) === (value & mask)) matched = 1;
+    if (area == AREA_GLOBAL) value = global_read(offset, mask, known);
+    else value = pair_read(p, offset, mask, known);
+    if (!known) begin
+      unchecked++;
+      return;
     end
-    if (!matched) begin
+    if ((rdata & mask) !== (value & mask)) begin
       tb_error($sformatf(
                "APB read 0x%04h: 0x%08h, expected 0x%08h under 0x%08h (frame %0d slot %0d)",
                addr,
                rdata,
-               first & mask,
+               value & mask,
                mask,
                frame,
                slot
@@ -547,9 +540,8 @@ class mz_tb_regs;
     if (area == AREA_GLOBAL) begin
       if (offset == REG_CHIP_CTRL) begin
         role_stage = data[0];
-        if (data[2:1] != ref_pair) ref_change_frame = frame;
-        ref_pair = data[2:1];
-        ref_auto = data[3];
+        ref_pair   = data[2:1];
+        ref_auto   = data[3];
       end
       return;
     end
@@ -564,7 +556,7 @@ class mz_tb_regs;
         pairs[p].rx_stage = int'(data[10:8]);
       end
       REG_COMMIT_INDEX: pairs[p].commit_index = data;
-      REG_IRQ_STATUS: pairs[p].irq_status &= ~data[IRQ_W-1:0];
+      REG_IRQ_STATUS: pairs[p].clear_flags(data[IRQ_W-1:0]);
       REG_IRQ_ENABLE: pairs[p].irq_enable = data[IRQ_W-1:0];
       REG_PAIR_CMD: pair_command(p, data);
       default: begin
@@ -577,9 +569,15 @@ class mz_tb_regs;
           return;
         end
         k = window_index(offset, WIN_FFE, FFE_WORDS);
-        if (k >= 0) pairs[p].ffe[k] = sext24(data);
+        if (k >= 0) begin
+          pairs[p].ffe[k] = sext24(data);
+          pairs[p].rxd.window_write(0, k, frame, slot, sext24(data));
+        end
         k = window_index(offset, WIN_DFE, DFE_WORDS);
-        if (k >= 0) pairs[p].dfe[k] = sext24(data);
+        if (k >= 0) begin
+          pairs[p].dfe[k] = sext24(data);
+          pairs[p].rxd.window_write(1, k + 1, frame, slot, sext24(data));
+        end
         k = window_index(offset, WIN_PRE_STAGE, PRE_WORDS);
         if (k >= 0) begin
           pairs[p].pre_stage[k] = sext16(data);
@@ -607,7 +605,8 @@ class mz_tb_regs;
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
     if (data[CMD_RESET]) begin
-      pr.pair_reset(frame);
+      drop_seq_reads(p);
+      pr.pair_reset(frame, slot);
       return;
     end
     if (pr.in_reset && data[CMD_PRE_LOAD:CMD_COMMIT] != '0) begin
@@ -624,7 +623,7 @@ class mz_tb_regs;
     if (data[CMD_SHP_SWAP]) pr.swap_pend = 1;
     if (data[CMD_PRE_LOAD]) pr.preload_pend = 1;
     if (data[CMD_CLEAR_COUNTERS]) begin
-      foreach (pr.cnt[i]) pr.cnt[i] = 0;
+      pr.clear_counters();
       pr.rx.totals_known = 0;
     end
 
@@ -642,6 +641,35 @@ class mz_tb_regs;
   static function bit is_seq_deferred(int unsigned offset);
     return offset inside {REG_SEQ_STATUS, REG_SEQ_COUNT, REG_MON_PWR_D, REG_MON_PWR_R,
                           REG_MON_PWR_E, REG_MON_PWR_ED, REG_MON_PM_GROWTH};
+  endfunction
+
+  // Decision-side registers wait for the model call of their frame too
+  function bit deferred(int p, int unsigned offset);
+    if (is_seq_deferred(offset)) return 1;
+    return pairs[p].rxd.enabled && offset inside {REG_EXPORT_STATUS, REG_CNT_EXPORT_GOOD,
+                                                  REG_CNT_EXPORT_BAD, REG_RX_PHASE,
+                                                  REG_RX_TIMING_INT};
+  endfunction
+
+  // FFE and DFE reads after the loop first ran go to the decision scoreboard
+  function bit decision_window_read(logic [15:0] addr, logic [31:0] rdata);
+    int p = int'(addr / PAIR_STRIDE) - 1;
+    int unsigned offset = addr % PAIR_STRIDE;
+    int k;
+    if (p >= TB_PAIRS || !pairs[p].rxd.enabled || pairs[p].in_reset) return 0;
+    k = window_index(offset, WIN_FFE, FFE_WORDS);
+    if (k >= 0 && !pairs[p].ffe_known && k != int'(pairs[p].seq_act[REG_RX_FFE_CTRL][4:0])) begin
+      pairs[p].rxd.window_read(0, k, frame, slot, rdata,
+                               pairs[p].snap_force && pairs[p].snap_sets[SNAP_FFE]);
+      return 1;
+    end
+    k = window_index(offset, WIN_DFE, DFE_WORDS);
+    if (k >= 0 && !pairs[p].dfe_known) begin
+      pairs[p].rxd.window_read(1, k + 1, frame, slot, rdata,
+                               pairs[p].snap_force && pairs[p].snap_sets[SNAP_DFE]);
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void seq_read_later(int p, int unsigned offset, logic [31:0] data);
@@ -675,6 +703,16 @@ class mz_tb_regs;
     longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
     if (from < pr.seq_first_frame || f == 0 || !pr.energy_rec.exists(from)) return 0;
     return pr.energy_rec[from];
+  endfunction
+
+  // A pair reset clears the records that the reads of its frame wait for
+  function void drop_seq_reads(int p);
+    seq_read_t keep[$];
+    foreach (seq_reads[i]) begin
+      if (seq_reads[i].pair == p && seq_reads[i].frame == frame) seq_reads_unchecked++;
+      else keep.push_back(seq_reads[i]);
+    end
+    seq_reads = keep;
   endfunction
 
   // Check the queued reads whose frames have ended
@@ -719,9 +757,42 @@ class mz_tb_regs;
           REG_MON_PWR_D: known = monitor_at(pr, MON_PWR_D, rd.frame, rd.slot, value);
           REG_MON_PWR_R: known = monitor_at(pr, MON_PWR_R, rd.frame, rd.slot, value);
           REG_MON_PWR_ED: known = monitor_at(pr, MON_PWR_ED, rd.frame, rd.slot, value);
-          // The slicer error and the decoder's growth come from units the model does not run here
-          REG_MON_PWR_E: known = 0;
-          REG_MON_PM_GROWTH: known = !pr.growth_seen;
+          REG_MON_PWR_E: begin
+            known = pr.rxd.enabled && monitor_at(pr, MON_PWR_E, rd.frame, rd.slot, value);
+          end
+          REG_MON_PM_GROWTH: begin
+            if (pr.rxd.enabled) known = monitor_at(pr, MON_PM_GROWTH, rd.frame, rd.slot, value);
+            else known = !pr.growth_seen;
+          end
+          REG_RX_PHASE: begin
+            known = pr.rxd.reg_at(RXD_REG_PHASE, rd.frame, rd.slot, RX_THETA_SLOT + 1,
+                                  RX_THETA_SLOT, value, other);
+            other_ok = 1;
+          end
+          REG_RX_TIMING_INT: begin
+            known = pr.rxd.reg_at(RXD_REG_INTEG, rd.frame, rd.slot, RX_THETA_SLOT + 1,
+                                  RX_THETA_SLOT, value, other);
+            other_ok = 1;
+          end
+          REG_EXPORT_STATUS: begin
+            known = pr.rxd.reg_at(RXD_REG_FLAGS, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
+            other_ok = 1;
+
+            // FAR_BITS has no reset value and holds until the first good frame
+            if (!value[0]) value[10:8] = rd.data[10:8];
+            if (!other[0]) other[10:8] = rd.data[10:8];
+          end
+          REG_CNT_EXPORT_GOOD: begin
+            known = pr.rxd.reg_at(RXD_REG_GOOD, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
+            other_ok = 1;
+          end
+          REG_CNT_EXPORT_BAD: begin
+            known = pr.rxd.reg_at(RXD_REG_BAD, rd.frame, rd.slot, RX_DECISION_SLOT, TB_SLOTS - 1,
+                                  value, other);
+            other_ok = 1;
+          end
           default: known = 0;
         endcase
       end
