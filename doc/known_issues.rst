@@ -173,35 +173,49 @@ specification. Only ``b2b_data_short``, ``b2b_startup``,
 after the reference tap was corrected. The others were not rerun, and their
 entries say so.
 
-========================= ==========================================================
-Test                      Stimulus, expected and seen
-========================= ==========================================================
-``b2b_startup``           Sequencer startup of both chips, seed 1. Expected: every
-                          pair in DATA, in the same frame as the sequencer model.
-                          Seen: every pair reaches DATA, but the design enters it
-                          one frame before the model (slave pairs 0 and 1 in frame
-                          12,919, the model in 12,920, master pair 1 in 12,948
-                          against 12,949). All earlier states agree. The startup
-                          specification moves the pair at the frame boundary
-                          after its transmitter sends DATA symbols and its
-                          receiver is in data mode. The model takes the
-                          boundary that ends the first frame in which x(n) is a
-                          DATA symbol and symbol n is in data mode, which is the
-                          plain reading, so the design is taken to be one frame
-                          early. Which of the two conditions came last was not
-                          checked.
-``b2b_data_short``        Manual bring-up with NEXT, 3 bits per symbol. Expected:
-                          beats equal to the far end's payload and a phase
-                          wander below 4,096. Seen: training converges on seven
-                          of eight pairs (1,000 of 1,000 model decisions right
-                          at a lag of 33 symbols), while slave pair 0 stays at
-                          75 %. In DATA the slicer MSE is -28.8 dB on every pair,
-                          which is the MSE of a uniform error at 3 bits, and 27
-                          to 87 % of the beats differ from the payload. Five
-                          phase words wander by 5,870 to 46,718. The design
-                          equals the model and its decoder throughout.
-Other ``b2b_*`` tests     Not rerun since the reference tap was corrected.
-========================= ==========================================================
+=========================== ==========================================================
+Test                        Stimulus, expected and seen
+=========================== ==========================================================
+``b2b_startup``             Sequencer startup of both chips, seed 1. Expected: every
+                            pair in DATA, in the same frame as the sequencer model.
+                            Seen: every pair reaches DATA, but the design enters it
+                            one frame before the model (slave pairs 0 and 1 in frame
+                            12,919, the model in 12,920, master pair 1 in 12,948
+                            against 12,949). All earlier states agree. The startup
+                            specification moves the pair at the frame boundary
+                            after its transmitter sends DATA symbols and its
+                            receiver is in data mode. The model takes the
+                            boundary that ends the first frame in which x(n) is a
+                            DATA symbol and symbol n is in data mode, which is the
+                            plain reading, so the design is taken to be one frame
+                            early. Which of the two conditions came last was not
+                            checked.
+``b2b_data_short``          Manual bring-up with NEXT, 3 bits per symbol. Expected:
+                            beats equal to the far end's payload and a phase
+                            wander below 4,096. Seen: training converges on seven
+                            of eight pairs (1,000 of 1,000 model decisions right
+                            at a lag of 33 symbols), while slave pair 0 stays at
+                            75 %. In DATA the slicer MSE is -28.8 dB on every pair,
+                            which is the MSE of a uniform error at 3 bits, and 27
+                            to 87 % of the beats differ from the payload. Five
+                            phase words wander by 5,870 to 46,718. The design
+                            equals the model and its decoder throughout.
+``b2b_duplex_short``        Manual bring-up with NEXT. Expected: the full-duplex ERLE
+                            within 1 dB of the training ERLE. Seen: it falls from
+                            43 to 48 dB at the end of echo training to 14 to 16 dB
+                            in DUPLEX_TRAIN on every pair, and the DUPLEX_TRAIN
+                            slicer MSE is -25 dB (-12 dB on slave pair 0, which
+                            misconverges). The design equals the model. This loss
+                            of echo cancellation under the decision-directed
+                            update is the likely reason why DATA fails in
+                            ``b2b_data_short``.
+``b2b_l1_frame0_to_slave``  Startup with the far end's export frame 0 corrupted
+                            on the way to the slave. Seen: 24 symbols are
+                            corrupted, the slave receives one bad and four good
+                            export frames and reaches DATA, and the only failure
+                            is the early entry into DATA of ``b2b_startup``.
+Other ``b2b_*`` tests       Not rerun since the reference tap was corrected.
+=========================== ==========================================================
 
 Weaknesses found
 ----------------
@@ -234,9 +248,8 @@ Weaknesses found
 - The drop tests take the far end's symbols from the model's transmitter,
   so only pairs 0 and 1 are dropped, and the drop window assumes a loop
   delay of four symbols, where the measured lag from the far end's symbol
-  to the model's decision is 33 symbols. The frame burst of 24 symbols and
-  the marker's spread leave room for either reading, but the window has
-  not been seen to hit the intended symbols, because no frame is found.
+  to the model's decision is 33 symbols. In ``b2b_l1_frame0_to_slave`` the
+  burst of 24 symbols still turned export frame 0 bad, as intended.
 - The rate change test (``b2b_l2_rate``) and use cases 1 and 4
   (``b2b_uc1``, ``b2b_uc4``) are written but have never reached DATA, so
   their checks after the startup have not run. Use case 4 reads only the
