@@ -184,12 +184,15 @@ Test                        Stimulus, expected and seen
                             against 12,949). All earlier states agree. The startup
                             specification moves the pair at the frame boundary
                             after its transmitter sends DATA symbols and its
-                            receiver is in data mode. The model takes the
-                            boundary that ends the first frame in which x(n) is a
-                            DATA symbol and symbol n is in data mode, which is the
-                            plain reading, so the design is taken to be one frame
-                            early. Which of the two conditions came last was not
-                            checked.
+                            receiver is in data mode. On slave pair 0 the model
+                            sends DATA symbols from symbol 12,917 and its receiver
+                            is in data mode from symbol 12,919, the one after the
+                            marker, so it moves at the boundary that ends frame
+                            12,919. The design moves at the boundary that ends
+                            frame 12,918, when the marker has been found but no
+                            symbol has yet been received in data mode. The model
+                            follows the plain reading, so the design is taken to
+                            be one frame early.
 ``b2b_data_short``          Manual bring-up with NEXT, 3 bits per symbol. Expected:
                             beats equal to the far end's payload and a phase
                             wander below 4,096. Seen: training converges on seven

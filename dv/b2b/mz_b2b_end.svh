@@ -247,6 +247,9 @@ class mz_b2b_end;
     mz_model_tx_symbol(model_pair, state, tx_bits, mz_model_rxd_export_status(model_pair) & 1,
                        int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
                        tx_data);
+    if (tx_data != 0 && model_tx_data == 0) begin
+      tb_info($sformatf("%s: model sends DATA symbols from symbol %0d", label, n + 1));
+    end
     model_tx_data = tx_data;
     sent_high[n%B2B_AGREE_HISTORY] = model_x >= 0;
     if (preload_frame == n) mz_model_pre_load(model_pair);
@@ -399,6 +402,8 @@ class mz_b2b_end;
       if (model_data && !data_mode) begin
         data_frame = next_frame;
         rx_symbols = 0;
+        tb_info($sformatf("%s: model receiver in data mode from symbol %0d", label, next_frame - 1
+                ));
       end
       data_mode = model_data;
     end else if (state == ST_DATA && !data_mode) begin
