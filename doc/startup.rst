@@ -49,7 +49,8 @@ Decisions at a frame boundary
 
 The sequencer decides a move at a frame boundary from the values held in
 slot 47 of the frame that ends there. These are the flags ``HOLD_FAR``,
-``FAR_ACK``, ``FAR_MARKER`` and ``RX_DATA``, the transmitter's
+``FAR_ACK`` and ``FAR_MARKER``, ``RX_DATA`` as it was at the start of that
+frame (so that symbol n is a receive DATA symbol), the transmitter's
 ``STATUS.TX_DATA`` and the monitors updated in slot 44. ``ACK_SENT`` counts
 as set from the cycle of the transmitter's pulse. Every setting is used as
 it is in force in the frame that ends, so a commit or a ``SEQ_CTRL`` write

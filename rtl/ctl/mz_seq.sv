@@ -72,6 +72,7 @@ module mz_seq
   logic                              guard_q;
   logic                              ffe_on_q;
   logic                              ack_sent_q;
+  logic                              rx_data_symbol_q;
 
   len_ext_t                          count_inc;
   len_ext_t                          export_inc;
@@ -283,7 +284,7 @@ module mz_seq
         end
       end
       ST_SWITCHOVER: begin
-        if (tx_data_i && tcs_status_i.rx_data) begin
+        if (tx_data_i && rx_data_symbol_q) begin
           decide       = 1'b1;
           decide_state = ST_DATA;
         end else if (export_end_q) begin
@@ -408,9 +409,20 @@ module mz_seq
     end
   end
 
-  // Hold the loops in the first symbols of a training state. The guard is
-  // given only while the sequencer runs, because the testbench's model does
-  // not hold the loops in manual mode yet.
+  // Note whether the symbol of this frame is a receive DATA symbol. RX_DATA
+  // rises within the frame of the far end's marker, whose own symbol is not
+  // a DATA symbol, so only the value at the frame's start counts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_data_symbol_q <= 1'b0;
+    end else if (in_reset_d_i) begin
+      rx_data_symbol_q <= 1'b0;
+    end else if (boundary) begin
+      rx_data_symbol_q <= tcs_status_i.rx_data;
+    end
+  end
+
+  // Hold the loops in the first symbols of a training state
   assign guard_state = (state_d_i == ST_ECHO_TRAIN) | (state_d_i == ST_FAR_TRAIN) |
                        (state_d_i == ST_DUPLEX_TRAIN);
 
