@@ -279,7 +279,8 @@ void mz_model_vit_ties(int pair, int *acs_ties, int *best_ties);
  *                else -1
  *   dg0, res0    dg_0(n) and residual_0(n), Q1.18
  *   e            e(n), Q0.15, 0 where the receiver gives no error
- *   growth_valid, growth  best-metric growth of a receive DATA symbol
+ *   growth_valid, growth  best-metric growth of receive DATA symbol n,
+ *                given in slot 45 and taken by the update of frame n + 1
  *   rx_first     1 if symbol n is receive DATA symbol 0
  *   rx_data      1 if the receiver is in data mode for symbol n
  *   hold_far, far_ack, far_marker, ack_sent  EXPORT_STATUS flags after

@@ -2240,6 +2240,55 @@ static void test_sequencer(void) {
   check("segment 7 once MANUAL clears in DATA", mz_model_seq_status(2) & 0xF, 7);
   frames = seq_run(2, MASTER, ST_DATA, 0, 100, &next, &events);
   check("loss count starts at the hand-over", frames, 4);
+
+  /* Hand-over in ECHO_TRAIN takes the master's later segment */
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  mz_model_seq_symbol(3, MASTER, 0, 1, ST_ECHO_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      0, 0, 0, &next, &events);
+  check("guard of the forced ECHO_TRAIN", mz_model_seq_guard(3), 1);
+  mz_model_seq_set(3, 0x1D4, 0);
+  check("guard kept after a commit of SEQ_GUARD at the boundary", mz_model_seq_guard(3), 1);
+  mz_model_seq_symbol(3, MASTER, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      &next, &events);
+  check("new SEQ_GUARD from the next frame", mz_model_seq_guard(3), 0);
+  check("segment 4 once MANUAL clears in the master's ECHO_TRAIN",
+        mz_model_seq_status(3) & 0xF, 4);
+  frames = seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  check("segment 4 ends by SEQ_COUNT from the forced entry", frames, 5);
+  check("segment 4 goes on to DUPLEX_TRAIN", next, ST_DUPLEX_TRAIN);
+
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  mz_model_seq_symbol(3, SLAVE, 0, 1, ST_FAR_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      0, 0, 0, &next, &events);
+  mz_model_seq_symbol(3, SLAVE, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      &next, &events);
+  check("segment 4 once MANUAL clears in the slave's FAR_TRAIN",
+        mz_model_seq_status(3) & 0xF, 4);
+  seq_run(3, SLAVE, ST_FAR_TRAIN, 0, 100, &next, &events);
+  check("slave's segment 4 goes on to DUPLEX_TRAIN", next, ST_DUPLEX_TRAIN);
+
+  /* Growth monitor takes the growth of the symbol before */
+  mz_model_pair_reset(2);
+  mz_model_seq_symbol(2, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      0, &next, &events);
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 1, 1, 0, 0, 0, 0,
+                      1, &next, &events);
+  check("growth zero in the first data frame",
+        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), 0);
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 8000, 0, 1, 0, 0, 0, 0,
+                      1, &next, &events);
+  check("growth of symbol 0 in the second data frame",
+        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1,
+                      &next, &events);
+  check("growth in flight dropped when data mode ends",
+        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
+                      &next, &events);
+  check("growth holds without a growth given",
+        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
 }
 
 /* Receiver equalizer, timing loop and decision unit */

@@ -71,12 +71,15 @@ typedef struct {
   int rx_data;
   int manual;
   int role;
+  int guard;
 
   uint32_t pwr_d;
   uint32_t pwr_r;
   uint32_t pwr_e;
   uint32_t pwr_ed;
   uint32_t pm_growth;
+  int growth_pending;
+  int growth_last;
 } seq_model;
 
 static seq_config seq_configs[MAX_PAIRS];
@@ -164,15 +167,15 @@ static int seq_in_guard(const seq_model *s, const seq_config *c) {
 
 int mz_model_seq_guard(int pair) {
   if (!pair_get(pair, "mz_model_seq_guard: bad pair")) return 0;
-  return seq_in_guard(&seqs[pair], &seq_configs[pair]);
+  return seqs[pair].guard;
 }
 
-/* Segment of a state that the sequencer takes over from a manual state */
+/* Segment of a state that the sequencer takes over from a manual state, the later one of its role */
 static int segment_of(int state, int role) {
   switch (state) {
     case STATE_SILENCE: return 1;
-    case STATE_ECHO_TRAIN: return role == ROLE_MASTER ? 2 : 3;
-    case STATE_FAR_TRAIN: return role == ROLE_MASTER ? 3 : 2;
+    case STATE_ECHO_TRAIN: return role == ROLE_MASTER ? 4 : 3;
+    case STATE_FAR_TRAIN: return role == ROLE_MASTER ? 3 : 4;
     case STATE_DUPLEX_TRAIN: return 5;
     case STATE_DFE_EXPORT: return 6;
     case STATE_SWITCHOVER:
@@ -322,11 +325,15 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
   s->pwr_r = leaky(s->pwr_r, square_q118(res0), c->mon_shift);
   s->pwr_e = leaky(s->pwr_e, (uint64_t)((int64_t)e * e), c->mon_shift);
   s->pwr_ed = leaky(s->pwr_ed, square_q118(res0), c->ed_shift);
-  if (rx_first) s->pm_growth = 0;
-  if (growth_valid && rx_data) {
-    s->pm_growth = leaky(s->pm_growth, (uint64_t)growth << MON_GROWTH_SHIFT,
+  /* Growth of symbol n - 1, given after the update of its own frame */
+  if (rx_first) {
+    s->pm_growth = 0;
+  } else if (rx_data && s->growth_pending) {
+    s->pm_growth = leaky(s->pm_growth, (uint64_t)s->growth_last << MON_GROWTH_SHIFT,
                          c->mon_shift) & MON_GROWTH_MAX;
   }
+  s->growth_pending = growth_valid && rx_data;
+  s->growth_last = growth;
   energy = s->pwr_ed >= c->ed_level;
 
   /* Decide the state of frame n + 1 */
@@ -364,6 +371,9 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
   if (forced >= 0) s->segment = 0;
   s->state = next;
 
+  /* Latch the guard before a commit at this boundary can change SEQ_GUARD */
+  s->guard = seq_in_guard(s, c);
+
   /* The equalizer starts at its FAR_TRAIN count and stops in IDLE, SILENCE and FAIL */
   if (next == STATE_IDLE || next == STATE_SILENCE || next == STATE_FAIL) {
     s->ffe_on = 0;
@@ -389,7 +399,7 @@ int mz_model_seq_status(int pair) {
     status |= SEQ_ST_ONSET_WAIT;
   }
   if (s->pwr_ed >= c->ed_level) status |= SEQ_ST_ENERGY;
-  if (seq_in_guard(s, c)) status |= SEQ_ST_GUARD;
+  if (s->guard) status |= SEQ_ST_GUARD;
   if (s->rx_data) status |= SEQ_ST_RX_DATA;
   status |= (unsigned)s->fail_cause << SEQ_ST_FAIL_CAUSE_SHIFT;
   if (s->ffe_on) status |= SEQ_ST_FFE_ON;

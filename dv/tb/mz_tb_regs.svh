@@ -607,6 +607,8 @@ class mz_tb_regs;
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
     if (data[CMD_RESET]) begin
+      // Settle this pair's queued reads first, because the reset drops the records they need
+      check_seq_reads(frame, p);
       pr.pair_reset(frame);
       return;
     end
@@ -671,14 +673,19 @@ class mz_tb_regs;
     return 1;
   endfunction
 
-  function bit energy_at(mz_tb_pair_ref pr, longint unsigned f, int s);
+  function bit energy_at(mz_tb_pair_ref pr, longint unsigned f, int s, output bit value);
     longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
-    if (from < pr.seq_first_frame || f == 0 || !pr.energy_rec.exists(from)) return 0;
-    return pr.energy_rec[from];
+    value = 0;
+    if (from < pr.seq_first_frame || f == 0) return 1;
+    if (!pr.energy_rec.exists(from)) return 0;
+    value = pr.energy_rec[from];
+    return 1;
   endfunction
 
-  // Check the queued reads whose frames have ended
-  function void check_seq_reads(longint unsigned now);
+  // Check the queued reads whose frames have ended, or every read of one pair
+  // that is about to be reset. A read of the reset frame that needs the
+  // frame's own monitor update is then left unchecked.
+  function void check_seq_reads(longint unsigned now, int reset_pair = -1);
     seq_read_t keep[$];
     foreach (seq_reads[i]) begin
       seq_read_t rd = seq_reads[i];
@@ -689,7 +696,7 @@ class mz_tb_regs;
       bit known = 1;
       bit other_ok = 0;
 
-      if (rd.frame > now) begin
+      if (reset_pair >= 0 ? rd.pair != reset_pair : rd.frame > now) begin
         keep.push_back(rd);
         continue;
       end
@@ -700,10 +707,12 @@ class mz_tb_regs;
             if (known) value = pr.seq_count_rec[rd.frame];
           end
           REG_SEQ_STATUS: begin
-            known = pr.seq_status_rec.exists(rd.frame) && pr.rx_data_rec.exists(rd.frame);
+            bit energy;
+            known = pr.seq_status_rec.exists(rd.frame) && pr.rx_data_rec.exists(rd.frame) &&
+                energy_at(pr, rd.frame, rd.slot, energy);
             if (known) begin
               value = pr.seq_status_rec[rd.frame];
-              value[SEQ_ENERGY] = energy_at(pr, rd.frame, rd.slot);
+              value[SEQ_ENERGY] = energy;
               value[SEQ_RX_DATA] = pr.rx_data_rec[rd.frame];
               // FFE_ON and RX_DATA may change in the frame after the state does
               other = value;
