@@ -24,12 +24,6 @@ Trellis decoder in the top level             The decoder is built and passes its
 FFE and DFE windows                          Mapped and passed to the receiver and decision unit,
                                              which answer them once they are built. Until then
                                              an access to them waits without end.
-Sequencer, snapshots and monitors            Built and checked by the unit's assertions only.
-                                             No top-level test drives a pair through the
-                                             sequence yet.
-                                             ``pll_phase_o`` stays zero, the FFE window answers
-                                             with an error, and the echo canceller's filtered
-                                             symbols are tied to zero.
 Decision unit at the top level               Built with the trellis decoder inside it, but the
                                              equalizer gives it no z(n), so no top-level test
                                              reaches it and its outputs stay idle. Until the
@@ -39,45 +33,38 @@ Decision unit at the top level               Built with the trellis decoder insi
                                              control unit does not yet open the DFE window, take
                                              ``RX_DATA_INDEX`` for the indexed commit, or load
                                              ``RATE.RX_BITS`` on the rate-load event.
-Sequencer, snapshots and monitors            Specified in the startup specification, not built.
-                                             With ``MODE.MANUAL`` clear a pair stays in IDLE, so
-                                             every state is set through ``MODE.MANUAL``. The
-                                             export acknowledge is zero. ``SNAP_REQ`` and
-                                             ``SNAP_RELEASE`` are accepted and have no effect.
-                                             The sequencer, monitor, timing, FFE, DFE and export
-                                             status registers are not mapped.
-Receive half of ``COMMIT_AT_INDEX``          Needs the receive DATA counter, so it stays pending
-                                             until a ``COMMIT`` or a reset.
-Loss of far-end signal                       Needs the receiver. The timing reference therefore
-                                             moves only on a pair reset or FAIL.
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
 Tests that fail
 ---------------
 
-These tests fail against the present design, each for a unit or register
-that is specified but not built. They are listed in
+These tests fail against the present design, each for the reason given,
+which is either a deviation of the design from the specification or a part
+of the model that the testbench does not run yet. They are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
 failing.
 
-============================== =============================================Test                           Reason
 ============================== ====================================================
-``seq_regs``                   The sequencer, monitor, receiver and export
-                               registers are not mapped.
-``seq_silence``                The sequencer is not built, so a pair stays in IDLE
-                               with ``SEQ_CTRL.ENABLE`` set.
-``seq_slave_onset``            No onset detection, and the registers are not
-                               mapped.
-``seq_erle``                   No ERLE check, and the monitors are not mapped.
-``snap_reads``                 Snapshots are not built, and the FFE and DFE windows
-                               answer with an error.
-``coef_resets``                The FFE and DFE windows answer with an error outside
-                               a reset.
-``los_ref_move``               Loss of signal is not built, so the pair stays in
-                               DATA and the timing reference does not move.
-``rx_commit_index``            The receive DATA counter and the receive half of
-                               ``COMMIT_AT_INDEX`` are not built.
+Test                           Reason
+============================== ====================================================
+``seq_regs``                   After a global reset, pair 0 on the loud ramp
+                               (seed 5). Expected ``SEQ_STATUS.ENERGY`` set in
+                               slot 45 of frame 3, whose slot-44 update brings
+                               ``MON_PWR_ED`` to 0x00d7bcac, above
+                               ``SEQ_ED_LEVEL``. Seen: ENERGY clear in slot 45 and
+                               set in slot 47 of that frame, so the flag lags the
+                               monitor.
+``seq_erle``                   The testbench gives the echo model e(n) = 0, while
+                               the decision unit gives its slicer error. The echo
+                               estimates of pair 0 differ from pass 4249, two
+                               frames after the 32-symbol guard of DUPLEX_TRAIN
+                               ends. The ERLE check itself agrees (pair 0 into
+                               DUPLEX_TRAIN, pair 1 to FAIL with cause 2).
+``los_ref_move``,              As for ``seq_erle`` in DATA. The echo estimates
+``fifo_rate_offset``           differ once the 384-symbol hold after the entry to
+                               DATA ends, so ``los_ref_move`` stops at the error
+                               limit before the loss of signal.
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
@@ -88,7 +75,7 @@ failing.
 ``ec_leak_edges``,
 ``ec_counters``, ``ec_window``
 ============================== ====================================================
-=======
+
 Failing tests
 -------------
 
@@ -224,9 +211,6 @@ Weaknesses found
   the netlist before repair (-1.92 ns, a 32-bit ripple adder behind the
   update enable), ahead of the echo lane (-1.79 ns). The synthesis estimate
   of the same run meets the clock with 0.34 ns to spare.
-- The sequencer's decisions, guards, monitors and snapshots have been run
-  only in a throwaway harness of the control unit, against the startup
-  specification. No testbench of the project checks them yet.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
 - The top-level testbench does not run the receiver's slicer and decoder
@@ -241,15 +225,17 @@ Weaknesses found
 - A read that waits for a snapshot when a pair reset begins cannot be made
   through the single APB port, as with the echo window, so its abort is not
   checked.
-- ``seq_erle`` and ``los_ref_move`` run DUPLEX_TRAIN and DATA with the model
-  given e(n) = 0. Once the decision unit gives a slicer error, these states
+- ``seq_erle``, ``los_ref_move`` and ``fifo_rate_offset`` run DUPLEX_TRAIN
+  and DATA with the model given e(n) = 0. Once the decision unit gives a slicer error, these states
   need the receiver model's e(n) to keep the echo comparisons exact.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter through a channel.
-- The sequencer's timing where the specification leaves a cycle open
-  (``ENABLE``, the first frame after a pair reset, timeouts counted in frames,
-  the hand-over from a manual state) is the testbench's reading, listed in the
-  verification document, section Rules settled by the testbench.
+- At the hand-over from a manual state, the testbench starts the quiet and
+  loss counts at zero, which the startup specification does not state (the
+  verification document, section Rules settled by the testbench).
+- A sequencer or monitor read in slots 45 to 47 of the frame of a pair reset,
+  issued before the reset write, is left unchecked, because the reset drops
+  the monitor update of that frame.
 - The back-to-back testbench runs the fixed-point model on pairs 0 and 1 of
   each chip only, because the model holds four pairs. On pairs 2 and 3 the
   MSE reference is the testbench's float equalizer, which takes the
@@ -276,8 +262,3 @@ Weaknesses found
   and long loops are then too weak for error-free 16-PAM, so their
   data tests can fail on the payload check even with a correct design. The
   NEXT tables of the long loop are only 19 to 23 dB below its channel.
-  decision unit and the sequencer. The sequencer is not built.
-- A window read of the DFE coefficients completes at once, also while a
-  snapshot of them is requested but not yet in force. The wait that the
-  startup specification gives for such a read must come from the control
-  unit, which knows the request.

@@ -109,21 +109,9 @@ DFE and FFE windows                          Checked from a reset until the loop
                                              ``SEQ_STATUS.FFE_ON`` is set), and by the
                                              decision scoreboard for reads that complete in
                                              slots 11 to 47
-``SEQ_CTRL.ENABLE`` written in frame n       The pair leaves IDLE for SILENCE at the end of
-                                             frame n + 1, because the sequencer decides on
-                                             the value in force in the frame that ends
-First frame after a pair reset               IDLE, also with ``ENABLE`` set
-Segment, silence and export timeouts         Counted in frames from the first frame of the
-                                             state, so a limit L ends the state at the end
-                                             of the frame in which ``SEQ_COUNT`` is L - 1
 A commit that clears ``MODE.MANUAL``         The sequencer takes over the state in force at
                                              the next boundary, with its quiet and loss
-                                             counts at zero. An ECHO_TRAIN or FAR_TRAIN
-                                             taken over is the role's first segment in
-                                             that state.
-``MON_PWR_*``, ``SEQ_STATUS.ENERGY``         A read in slot 45 or later returns the update of
-                                             its own frame, an earlier read that of the frame
-                                             before
+                                             counts at zero
 ``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
                                              before
 ``MON_PWR_E``, ``MON_PM_GROWTH``             Not checked until the testbench runs the
@@ -142,7 +130,6 @@ A commit that clears ``MODE.MANUAL``         The sequencer takes over the state 
 Read of a held set before the hold           Completes in slot 0 of the next frame (FFE and
                                              DFE windows), or two slots after the row read of
                                              the next frame's pass (echo window)
-``SNAP_RELEASE`` while a request waits       Cancels the request, as in one write
 ============================================ ===============================================
 
 The reference also makes these choices. A DAC strobe in the cycle of a shaper
@@ -405,7 +392,9 @@ Test                         What it checks                                     
                              reference tap reads ``RX_FFE_REF`` and refuses a write.
                              Through a pair reset the settings keep and the rest
                              clears. Monitors read in random slots on the loud ramp
-                             with random shifts.
+                             with random shifts. After a global reset, ``SEQ_STATUS``
+                             read in slot 45 of eight frames, each read followed by
+                             one of ``MON_PWR_ED``.
 ``seq_silence``              ``ENABLE`` on three pairs of a master chip, the quiet      IDLE to SILENCE, quiet count, master's
                              count on two quiet pairs and their move to ECHO_TRAIN with move to ECHO_TRAIN, silence timeout,
                              the guard. The pair on the loud ramp fails by the silence  FAIL and its cause, ``IRQ_STATUS.FAIL``

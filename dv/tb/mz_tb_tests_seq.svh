@@ -633,6 +633,26 @@ class mz_tb_seq_regs extends mz_tb_seq_test;
 
     tb_info("global reset");
     reset_dut(urand_range(3, 12));
+
+    // Read ENERGY in the slot after each monitor update, then MON_PWR_ED
+    for (int f = 0; f < 8; f++) begin
+      bit err;
+      logic [31:0] power;
+      longint unsigned at;
+      read_at_slot(MON_UPDATE_SLOT + 1, pair_addr(0, REG_SEQ_STATUS), data, err);
+      at = env.frame;
+      check(!err, "read of SEQ_STATUS completed with PSLVERR");
+      read(pair_addr(0, REG_MON_PWR_ED), power, err, 0);
+      check(!err, "read of MON_PWR_ED completed with PSLVERR");
+      tb_info($sformatf(
+              "frame %0d: SEQ_STATUS 0x%08h in slot %0d, then MON_PWR_ED 0x%08h in slot %0d",
+              at,
+              data,
+              MON_UPDATE_SLOT + 1,
+              power,
+              env.slot
+              ));
+    end
     frames(1);
     for (int p = 0; p < TB_PAIRS; p++) read_all(p);
     check(env.regs.reads_checked > 900 && env.pairs[1].seq_reads_checked > 400, $sformatf(
