@@ -11,28 +11,15 @@ Features not yet built
 ============================================ ===================================================
 Item                                         Reason and present behaviour
 ============================================ ===================================================
-Equalizer and timing loop                    Specified in the receiver specification, not built.
-                                             ``pll_phase_o`` stays zero, and the echo canceller's
-                                             filtered symbols are tied to zero.
-Decision unit (feedback equalizer, slicers,  Specified, not built. The receive payload port
-export receiver, receive payload FIFO)       stays idle, and the
-                                             slicer error into the step control is tied to zero,
-                                             so the decision-directed echo update (full-duplex
-                                             states) writes unchanged coefficients.
-Trellis decoder in the top level             The decoder is built and passes its unit testbench,
-                                             but it is not yet instantiated in the decision unit.
-FFE and DFE windows                          Mapped and passed to the receiver and decision unit,
-                                             which answer them once they are built. Until then
-                                             an access to them waits without end.
-Decision unit at the top level               Built with the trellis decoder inside it, but the
-                                             equalizer gives it no z(n), so no top-level test
-                                             reaches it and its outputs stay idle. Until the
-                                             model and the top-level tests cover it, its
-                                             arithmetic has been checked only against a
-                                             throwaway harness and its bound checkers. The
+Decision unit at the top level               Built with the trellis decoder inside it. The
                                              control unit does not yet open the DFE window, take
                                              ``RX_DATA_INDEX`` for the indexed commit, or load
                                              ``RATE.RX_BITS`` on the rate-load event.
+Sequencer, snapshots and monitors            Built. The back-to-back startup tests drive the
+                                             sequencer from IDLE to DFE_EXPORT, and every state
+                                             change agrees with the sequencer model. The loss of
+                                             far-end signal is not yet reached by a passing
+                                             top-level test.
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
@@ -65,6 +52,8 @@ Test                           Reason
 ``fifo_rate_offset``           differ once the 384-symbol hold after the entry to
                                DATA ends, so ``los_ref_move`` stops at the error
                                limit before the loss of signal.
+``tx_data_index``              ``TX_DATA_INDEX`` keeps the length of the run
+                               through the first frame after a DATA run.
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
@@ -97,6 +86,32 @@ Targets not met
 ================================== ========================= ===================================
 Target                             Best figure               Reason
 ================================== ========================= ===================================
+96 MHz at the slow corner,         -1.31 ns worst setup      Measured by ``make synth``, with
+full design                        slack (synthesis          wire loads estimated for the whole
+                                   estimate); -2.24 ns in    die, on the design without the
+                                   the last run              decision unit and the sequencer,
+                                                             which add area and paths. The
+                                                             one-pair build meets the clock with
+                                                             0.23 ns to spare
+                                                             (``make synth-reduced``). In the
+                                                             last full run the worst path takes
+                                                             13.10 ns, of which 7.44 ns are cell
+                                                             delay and 5.67 ns the wire-load
+                                                             estimate. Every multiply starts at
+                                                             flops, and the first multiply
+                                                             stages of the echo lanes and the
+                                                             step control end in carry-save
+                                                             rows. The worst paths left are
+                                                             single carry-propagate additions:
+                                                             the echo lane's product and
+                                                             accumulation, the reciprocal's
+                                                             final shift, and the receiver's DC
+                                                             removal, which reads its shift from
+                                                             the control unit's registers across
+                                                             the unit boundary. The figure moves
+                                                             by up to 0.9 ns between runs of
+                                                             nearly the same design.
+Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
 96 MHz at the slow corner,         -2.17 ns worst setup      Measured by ``make synth`` with
 full design                        slack (synthesis           wire loads estimated for the whole
                                    estimate); -1.99 ns in     die. Two rounds of pipelining
@@ -109,11 +124,18 @@ full design                        slack (synthesis           wire loads estimat
                                                               gating. The frame timer's slot
                                                               still fans out to all pairs from
                                                               one flop.
-Line and branch coverage in CI     97.3 % line and 98.2 %     Measured by ``make coverage``, which
+Line and branch coverage in CI     97.8 % line and 98.5 %     Measured by ``make coverage``, which
                                    branch                     is not yet in CI because not every
                                                               unit runs at the top level. The test
-                                                              plan's cover points are not yet
-                                                              written.
+                                                              plan's cover points will be written
+                                                              as covergroups once every unit runs
+                                                              at the top level. In the last run
+                                                              ``tx_long_jitter`` ran past its
+                                                              600 s limit on a busy machine, so
+                                                              the target failed. The figure
+                                                              includes that test, run again by
+                                                              hand with the same image and a
+                                                              limit of 3600 s.
 ================================== ========================= ===================================
 
 Tests that fail
@@ -146,19 +168,82 @@ Every ``b2b_*`` test      Manual bring-up of both chips. Expected: the FFE, DFE,
 ``b2b_postcursor``        DFE_EXPORT. Expected: b_1 and ``MON_PWR_E`` near the float
                           model's. Seen: the DFE window and ``MON_PWR_E`` answer
                           with PSLVERR.
+``b2b_startup``,          Sequencer startup of both chips, seed 1. Expected: every
+``b2b_l1_*``,             pair in DATA with no FAIL. Seen: the design agrees with
+``b2b_los_*``,            the model in every compared value (x, dg, residual, z,
+``b2b_l2_rate``,          y, a, e, xf and ``pll_phase_o`` on pairs 0 and 1 of both
+``b2b_uc1``, ``b2b_uc4``  chips, 13,015 symbols each) and in every state change
+                          up to DFE_EXPORT (master frame 8,438, slave 8,467 and
+                          8,468). There no end finds an export frame, in the
+                          design or in the model, so every pair stays in
+                          DFE_EXPORT and the test ends without DATA. The fault is
+                          in the bring-up settings or the model, not the design
+                          (see the weaknesses). The later tests stop where the
+                          startup does, so their drops, the loss detection, the
+                          reference move, the rate change and the use cases are
+                          not reached.
 ========================= ==========================================================
 
 Weaknesses found
 ----------------
 
-- The testbench accepts counters, ``IRQ_STATUS``, ``IRQ_SUMMARY`` and the
-  FIFO start flags up to three cycles late, ``TX_DATA_INDEX`` within one below
-  and two above the expected index, and checks the PLL reference outputs on a
-  master chip only. The interface specification now gives the exact cycle of
-  each, and the testbench does not check them yet.
+- In the back-to-back startup the model itself does not reach DATA, and
+  the design follows it exactly. With the reference tap alone, 32 % of the
+  slave model's 2-PAM decisions in FAR_TRAIN disagree with the master's
+  training symbols (seed 1, best lag 33 symbols, measured by a probe that
+  is not kept). After the equalizer and feedback equalizer start, the
+  agreement falls to about 57 % of symbols, while the monitor's slicer MSE
+  stays near -14 dB and reaches -16.5 to -20.5 dB at the end of
+  DUPLEX_TRAIN. No export frame is then found, and the deframer stays in
+  SEARCH for the whole of DFE_EXPORT. The same happens with the timing loop
+  stopped (``+NO_TIMING``), with ``RX_FFE_CTRL.MU_SHIFT`` 10 or 14 and with
+  seed 2 on segments of 1,500, 1,500 and 1,000 symbols. The likely cause is a closed 2-PAM eye at the start of the
+  decision-directed training with the bring-up's reference tap, so the
+  bring-up settings must be worked out on the model alone before the
+  startup tests can pass.
+- The ERLE check of the startup specification compares the monitors
+  ``MON_PWR_D`` and ``MON_PWR_R``. In the back-to-back short loop without
+  NEXT, the model's monitors give only 6.5 to 6.8 dB after the slave's
+  3,000-symbol final echo training (0.1 to 3.4 dB with NEXT and 2,000
+  symbols), far below the 45 dB of the reset value of ``SEQ_ERLE_MIN``. The
+  startup tests set ``SEQ_ERLE_MIN`` to 1 and ``SEQ_MSE_MAX`` to -12 dB, so
+  these two checks are not tested against their reset values.
+- A marker with more than 16 errors is not found, and the specification
+  gives no second marker, so the receiving end never enters data mode and
+  fails with cause 4 while the far end is already in DATA. The L1 tests
+  therefore give the marker 12 errors and do not drop it whole.
+- The drop tests take the far end's symbols from the model's transmitter,
+  so only pairs 0 and 1 are dropped, and the drop window assumes a loop
+  delay of four symbols, where the measured lag from the far end's symbol
+  to the model's decision is 33 symbols. The frame burst of 24 symbols and
+  the marker's spread leave room for either reading, but the window has
+  not been seen to hit the intended symbols, because no frame is found.
+- The rate change test (``b2b_l2_rate``) and use cases 1 and 4
+  (``b2b_uc1``, ``b2b_uc4``) are written but have never reached DATA, so
+  their checks after the startup have not run. Use case 4 reads only the
+  first 16 echo taps of each phase of the snapshot, and it does not check
+  the beats of the pair that changes, whose far end is not in the model.
+- Use case 1 runs 2,000 DATA symbols in CI. The required 40,000 symbols
+  (``+FULL``) would take about 10 minutes of one core on their own, beyond
+  the CI budget. Its MSE has not been measured, because the link does not
+  come up, and it runs without NEXT unless ``+NEXT`` is given.
+- A full startup test runs about 12,000 frames, about 3 minutes of one
+  core when the machine is idle, and the loss tests nearly twice that once
+  the link comes up. Fourteen such tests, each run twice, add about
+  85 core-minutes to ``make test``.
+- No APB read can complete in the cycle after a write, so the register
+  changes that the interface specification places at *t* + 1 after a write
+  (``IN_RESET``, the cleared flags and counters) are seen only from *t* + 2,
+  where the start flags and ``TX_DATA_INDEX`` also change. The reference
+  outputs and ``irq_o`` are compared in every cycle.
+- No top-level test reaches an echo saturation, so ``IRQ_STATUS.SATURATION``
+  is checked only as zero. The cycles of ``ADC_OVER``, ``ADC_UNDER`` and
+  ``DAC_UNDER`` are checked through ``irq_o`` and reads at random slots, with
+  no read placed at their edges.
 - In the first frame after a run of transmit DATA symbols ends,
   ``TX_DATA_INDEX`` still shows the length of the run, where the datapath
-  specification gives zero. It is zero from the next frame on.
+  specification gives zero. It is zero from the next frame on
+  (``tx_data_index``).
 - On a slave chip that has moved the reference away from ``REF_PAIR``, a loss
   of the pair in use moves the reference back to ``REF_PAIR`` whenever that
   pair is usable, even outside DATA and with ``REF_AUTO`` clear. The interface
@@ -168,9 +253,17 @@ Weaknesses found
   shaper no longer clips, and every figure stays 1.0 to 2.9 dB below the
   generator's least-squares bound, which includes the noise (Verification,
   section Measured ERLE).
-- One echo canceller is about 89,000 cells per pair (``make synth``), well
+- One echo canceller is about 112,000 cells per pair (``make synth``), well
   above the plan's estimate of 50,000, so the layout must run at reduced
-  ``LANES``.
+  ``LANES``. The carry-save rows of the lane products account for about
+  24,000 of them.
+- The transmitter's acknowledge pulse, export bank load and deframer write
+  are asserted in the transmitter checker. It has not been checked which
+  tests reach an export frame with the acknowledge set or a deframer write,
+  so those assertions may not yet have seen a real case.
+- An echo-window access is taken in the slot that equals its row. This
+  compare of the shared slot count enables the access registers and is left
+  in place, because the row comes with the request.
 - An echo-window access that is waiting when a pair reset begins is aborted
   by a path that cannot be reached through the single APB port, so it is
   checked only by the unit testbench's reset tests.
@@ -180,8 +273,10 @@ Weaknesses found
 - The miters of the mutant proofs are shown to fail on a planted fault that
   changes the function. The receiver front end's miter (m021 and m022)
   refutes the echo estimate added in place of subtracted, with a
-  counterexample at step 49 that the step control's outputs show, in 502 s
-  (``make mutant-proofs``). The echo canceller's miter failed the same check,
+  counterexample at step 49 that the step control's outputs show. That run
+  used the proof script by hand and took 502 s. Through ``make
+  mutant-proofs`` on a busier machine the same check reached the runner's
+  900 s limit and counted as failed. The echo canceller's miter failed the same check,
   run by hand, but its planted fault is not recorded, so that check cannot be
   repeated.
 - The receiver specification defines sigma(n - k) as +1 for a(n - k) = +0.5
@@ -211,6 +306,27 @@ Weaknesses found
   the netlist before repair (-1.92 ns, a 32-bit ripple adder behind the
   update enable), ahead of the echo lane (-1.79 ns). The synthesis estimate
   of the same run meets the clock with 0.34 ns to spare.
+- The proofs of m013 and m017 need about 460 s of processor time each. On a
+  machine shared with other jobs, one run of ``make mutants`` stopped both at
+  the runner's limit of 900 s of wall-clock time, and both passed when run
+  again alone with the same scripts, in 33 minutes.
+- The spread bound of the trellis decoder's path metrics (receiver
+  specification, section Trellis decoder) is not proved. A proof of the
+  add-compare-select on free branch metrics of at most 8128, with an
+  unwrapped copy of the metrics, did not close. Bounded runs to four symbols
+  and k-induction over eight symbols stayed undecided after several minutes
+  with Yices, Bitwuzla, Boolector and ABC (pdr and bmc3). The proof
+  mz_tcs_pm_compare therefore holds only for metrics closer than 2^16, and
+  the bound itself is checked in simulation only, by the decoder's checker in
+  the Viterbi unit testbench.
+- The receive schedule proof (mz_rx_schedule) joins the decision unit's mode,
+  slicer and feedback equalizer in its own proof top, because the decision
+  unit's top is a placeholder. Once that top is built, the proof must use it.
+  Its simulation checker bound to ``mz_tcs`` checks the slot, the single
+  pulse and the error of the decision, but not that a decision follows every
+  z(n), which fails on the placeholder. The feedback equalizer's slot
+  properties have no simulation checker yet, because no testbench compiles
+  that module.
 - Eight of the thirty mutant rows are not drawn yet. They belong to the
   decision unit and the sequencer, which are not built.
 - The top-level testbench does not run the receiver's slicer and decoder

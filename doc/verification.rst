@@ -48,8 +48,12 @@ model. The modulo boundary test uses the same code to choose beats.
 
 Every APB access that completes is checked against a register reference:
 PSLVERR for every access, the read data for every register and coefficient
-window that is built, and the effect of every write. Tests add explicit checks
-on top of this for the cases they are about.
+window that is built, and the effect of every write. The counters,
+``IRQ_STATUS``, ``IRQ_SUMMARY``, the ``STATUS`` flags and ``TX_DATA_INDEX``
+must hold their new value from exactly the cycle that the interface
+specification gives, and ``irq_o``, ``pll_ref_pair_o`` and ``pll_ref_hold_o``
+are compared in every cycle of every test, on a master and on a slave chip.
+Tests add explicit checks on top of this for the cases they are about.
 
 The testbench ends each test with ``TEST PASSED: <name>`` or
 ``TEST FAILED: <name> (<n> errors)``. Each mismatch is reported with
@@ -68,39 +72,21 @@ accepts the outcomes listed here and checks everything else exactly.
 ============================================ ===============================================
 Item                                         What the testbench accepts
 ============================================ ===============================================
-Counters, ``IRQ_STATUS``, ``IRQ_SUMMARY``,   The value of the read cycle or of any of the
-``DAC_STARTED``, ``ADC_STARTED``             three cycles before it
-``irq_o``                                    Checked only where the last four cycles of
-                                             ``IRQ_STATUS`` and ``IRQ_ENABLE`` agree
-``pll_ref_pair_o``, ``pll_ref_hold_o``,      Checked on a master chip, one frame after a role
-``CHIP_STATUS``                              change and two frames after a ``REF_PAIR`` change.
-                                             On a slave chip, checked in every cycle of
-                                             ``pll_ref_failover`` by the five rules below,
-                                             and ``CHIP_STATUS`` must equal the outputs in
-                                             the cycle of the read.
-Slave chip, hold rises                       In the first cycle in which the pair in use is
-                                             not usable, which is the cycle after the
-                                             ``PAIR_CMD.RESET`` write completes, or slot 0
-                                             of the first frame in FAIL
-Slave chip, reference moves                  At the boundary that ends the frame of the first
-                                             hold cycle, to the lowest-numbered pair that was
-                                             in DATA through that frame. With no such pair,
-                                             at the boundary that ends the first frame in
-                                             which a pair is in DATA. Hold falls one frame
-                                             after the move.
-Slave chip, hold falls without a move        In the first cycle in which ``REF_PAIR`` is
-                                             usable again
-Slave chip, return to ``REF_PAIR``           From slot 0 of the frame after the first frame
-                                             in which that pair is in DATA, with hold low
-Slave chip, after the change of role         ``pll_ref_pair_o`` is ``REF_PAIR``. Hold is not
-                                             checked until that pair is first usable.
+``CNT_TX_UNDERRUN`` after ``CLEAR_COUNTERS`` Not checked until the next clear or pair reset
+in slot 31 or 32 of a frame with an          when the clear falls between the underrun in
+underrun                                     slot 31 and its count at the edge that ends
+                                             slot 32
+``SIGNAL_LOST``, ``CNT_SIGNAL_LOST``         The loss is taken as declared in slot 47 with
+                                             the move to SILENCE, so both read the new value
+                                             from slot 0 of the first frame in SILENCE
+``TX_DATA_INDEX`` after a ``RESET`` written  Not checked in slot 0 of the next frame, where
+in slot 47                                   the frame rule gives zero and the reset rule
+                                             the old value
 ``STATUS.TX_DATA``                           Checked once the state has been steady for two
                                              frames
 ``STATUS.TX_BITS``, ``STATUS.RX_BITS``       Not checked from a pair reset to the next
                                              ``COMMIT``, nor for three frames after an indexed
                                              commit
-``TX_DATA_INDEX``                            Within one below and two above the index of the
-                                             last DATA symbol sent (checked in ``apb_regs``)
 ``pll_phase_o``                              Checked to be zero in reset and in IDLE, and in
                                              every cycle where the decision scoreboard runs
 DFE and FFE windows                          Checked from a reset until the loop of the
@@ -142,7 +128,10 @@ commit changes the state. Tests avoid the few stimuli whose outcome the
 specification leaves open (a write to the export bank in the frame where export
 starts or ends, a command to a pair in reset), and the reference reports such a
 stimulus as a testbench error. On a slave chip, tests also avoid a change of
-``REF_PAIR`` and a return of ``REF_PAIR`` to DATA while hold is high.
+``REF_PAIR``, a return of ``REF_PAIR`` to DATA while hold is high, a loss of
+the new reference pair before hold is released, and a moved reference lost
+while ``REF_PAIR`` is usable but no pair is in DATA, where the specification
+does not name the target.
 
 Receive side
 ------------
@@ -192,7 +181,7 @@ after the read of its row, and a read must return the model's value.
 
 ``NLMS_P``, ``NLMS_G``, ``EC_PROD_LAST``, ``EC_UPD_LAST``, ``EC_PROD_TOTAL``,
 ``EC_UPD_TOTAL``, ``EC_STATUS``, ``CNT_EC_ACC_SAT`` and ``CNT_EC_COEF_SAT``
-are checked exactly, without the lag that the other counters get. A read in
+are checked exactly as well. A read in
 slot s of frame n must return P(n) from slot 3 on, g(n) from slot 21 on, and
 the values of pass n - 1 from slot 5 on, else those of the frame or pass
 before. The staged step and receiver settings (``NLMS_*``, ``RX_DC``) reach
@@ -297,8 +286,9 @@ Test                         What it checks                                     
                              before the swap used by it, ``STATUS.SHP_BANK``.
 ``tx_underrun``              Beats withheld at chosen symbols, two in a row, and one    Transmit underrun, ``CNT_TX_UNDERRUN``,
                              offered after its window. Zero bits sent, the counter,     ``IRQ_STATUS``, ``IRQ_SUMMARY``,
-                             ``IRQ_STATUS.TX_UNDERRUN``, ``irq_o``, W1C and             ``irq_o``, W1C, ``CLEAR_COUNTERS``
-                             ``CLEAR_COUNTERS``.
+                             ``IRQ_STATUS.TX_UNDERRUN``, ``irq_o``, W1C and             ``irq_o``, W1C, ``CLEAR_COUNTERS``,
+                             ``CLEAR_COUNTERS``. The flag read in slots 32 and 33 and   cycle of the flag and the count
+                             the count in slots 32 and 35 of underrun frames.
 ``tx_long_jitter``           40,000 DATA symbols on every pair with jittered strobes    DAC FIFO, converter strobe jitter
                              and random payload gaps. Every DAC sample counted and
                              compared, ``CNT_DAC_UNDER`` read as zero every 5,000
@@ -316,7 +306,11 @@ Test                         What it checks                                     
                              the other pairs checked throughout, ``STATUS.IN_RESET``,
                              coefficient accesses refused up to the last cycle of the
                              reset and accepted in the first cycle after it, counters
-                             cleared.
+                             cleared. ``TX_DATA_INDEX`` and ``STATUS`` read two cycles
+                             after a pair reset write, ``IN_RESET`` in slots 45 and 0
+                             at the end of the reset, ``DAC_STARTED`` in slots 29 and
+                             32 of the first frame out of it, and ``ADC_STARTED`` in
+                             slots 45 and 0 around the next five boundaries.
 ``apb_regs``                 Reset values of every register (``STATUS`` in frame 0),    Register map, access types, PSLVERR
                              read-write fields, read-only writes, partial strobes,      rules, commits
                              unaligned and unmapped addresses (read data zero), out-of-
@@ -324,7 +318,12 @@ Test                         What it checks                                     
                              windows with random upper bits, staged readback,
                              ``COMMIT`` with a later write in the same frame,
                              ``COMMIT_AT_INDEX`` under DATA, and ``COMMIT`` cancelling
-                             a pending indexed commit.
+                             a pending indexed commit. ``STATE_CHANGE`` read in slot 45
+                             and slot 0 around a commit, ``TX_DATA_INDEX`` read in
+                             every slot.
+``tx_data_index``            One pair into manual DATA, to IDLE and back to DATA.       ``TX_DATA_INDEX``
+                             ``TX_DATA_INDEX`` read in the frames before, at the start
+                             and at the end of each run.
 ``dac_underflow_align``      A DAC strobe that comes early and finds the FIFO empty (an DAC FIFO start and underflow rules
                              extra strobe with the next regular one missing): zero for
                              that strobe, the next sample discarded, every later sample
@@ -376,7 +375,8 @@ Test                         What it checks                                     
                              point of the decision scoreboard compared, random FFE and
                              DFE window reads every 97 frames. Fails unless every
                              decision, growth and beat has been compared.
-``pll_ref_failover``         Slave chip with every pair in manual DATA. The             Reference selection on a slave chip,
+``pll_ref_failover``         Change to a slave chip with every pair in IDLE, where hold Reference selection on a slave chip,
+                             rises in slot 1, then every pair in manual DATA. The
                              ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
                              47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair
                              FAR_TRAIN, reset with ``REF_AUTO`` clear, and reset with
@@ -385,7 +385,9 @@ Test                         What it checks                                     
                              FAR_TRAIN (no return) to DATA (return). Both outputs
                              compared in every cycle, ``CHIP_STATUS`` read in each
                              interval, every change of the outputs listed, and the
-                             other pairs' DAC samples counted.
+                             other pairs' DAC samples counted. Then every pair to
+                             IDLE, back to master (hold falls in slot 1) and a new
+                             ``REF_PAIR`` on the master.
 ``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
                              read-only writes and the staged and active copies of every staging, reset values, pair reset
                              sequencer, receiver and monitor register. The FFE
@@ -461,18 +463,10 @@ Decision-directed echo adaptation       DUPLEX_TRAIN and DATA back to back, bit-
                                         slicer MSE against the floating-point model. The
                                         ``b2b_duplex_*`` and ``b2b_data_*`` tests cover all but
                                         the bit-exact part.
-Far end left in DATA after a reset      Back to back, one end's pair reset in DATA, loss of signal
-                                        detected at the other end, both ends back in DATA
-Receive payload bit count               Rate change under traffic with every decoded beat and its
-                                        ``rx_payload_bits_o`` compared
-Export handshake with lost frames       Each export frame and each marker dropped in turn, in both
-                                        directions and every order of arrival
 Large first postcursor                  Feedback tap b_1 converges to the channel's value and the
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Full startup                            IDLE to DATA on four pairs, every state change against the
-                                        model, and 40,000 symbols at 128-PAM with every loop adapting
 Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
                                         feedback coefficients, the MSE check, the export timeout
 ======================================= ===========================================================
@@ -591,8 +585,9 @@ end's accepted transmit beats, at the one offset that lines them up.
 Bring-up
 ~~~~~~~~
 
-The sequencer is not used. Every test sets the states through
-``MODE.MANUAL`` and commits both chips in the same frame, in the order of
+The tests of the table below that start with ``b2b_data``, ``b2b_duplex``,
+``b2b_postcursor`` and ``b2b_rx_backpressure`` do not use the sequencer.
+Each sets the states through ``MODE.MANUAL`` and commits both chips in the same frame, in the order of
 the startup specification: SILENCE, then master ECHO_TRAIN with the slave
 in FAR_TRAIN, then the reverse, then master ECHO_TRAIN again, then both in
 DUPLEX_TRAIN. The data tests then commit DFE_EXPORT, read each end's
@@ -609,6 +604,66 @@ peak symbol response of the channel table. The segments are shortened to
 1,000, 6,000, 6,000 and 3,000 symbols (``+SEG2`` to ``+SEG5`` change them),
 and the data tests measure 3,000 DATA symbols after 500
 (``+DATA_SYMBOLS``). ``+ERROR_LIMIT`` raises the error limit of 50.
+
+Sequencer bring-up
+~~~~~~~~~~~~~~~~~~
+
+The startup tests (``b2b_startup``, ``b2b_l1_*`` and ``b2b_los_*``) run
+both chips through the sequencer. After the settings above, every pair gets
+the segment registers of the table below with ``MODE.MANUAL`` clear and a
+``COMMIT``, and then ``SEQ_CTRL.ENABLE`` is written on all eight pairs in
+one frame. NEXT is off unless you add ``+NEXT``.
+
+=========================== ================ =============================================
+Register                    Value            Reason
+=========================== ================ =============================================
+``SEQ_QUIET``               64
+``SEQ_SEG2``                300              Not checked, and below the echo canceller's
+                                             384-symbol hold, so it does not train
+``SEQ_SEG3``, ``SEQ_SEG4``  3,000
+``SEQ_SEG5``                2,000
+``SEQ_GUARD``               64
+``SEQ_SILENCE_TIMEOUT``     4,096
+``SEQ_EXPORT_TIMEOUT``      12,000
+``SEQ_ERLE_MIN``            1                The monitors' ratio after 3,000 training
+                                             symbols is below 10 (see the known issues)
+``SEQ_MSE_MAX``             0x04000000       -12 dB, above the -14 to -21 dB that the
+                                             model's monitor showed after DUPLEX_TRAIN
+``SEQ_LOS_COUNT``           64
+=========================== ================ =============================================
+
+``+SEG2`` to ``+SEG5``, ``+ERLE_MIN``, ``+MSE_MAX`` (hexadecimal),
+``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand.
+
+The model's sequencer (``mz_model_seq_symbol``) runs for pairs 0 and 1 of
+each chip at every boundary, fed with the model receiver's dg_0(n),
+residual_0(n), e(n), growth, data index and export flags, the model
+transmitter's DATA flag, and an ``ACK_SENT`` that the testbench sets when
+the model sends the last symbol of an export frame whose header has the
+acknowledge bit. The model's state then drives the model's transmitter
+and receiver. At its export entry the testbench loads the model's export
+bank from the model's feedback taps, at its entry into SWITCHOVER it applies
+``PRE_LOAD``, and every coefficient that the model's deframer completes is
+written into the model's staging bank. ``SEQ_CTRL.ENABLE`` written in frame
+k is given to the model after its call for frame k, so that the pair leaves
+IDLE at the end of frame k + 1.
+
+The design's state is read from ``ctl_cfg_i.state`` of each ``mz_pair`` in
+slot 24 of every frame. On pairs 0 and 1 it must equal the model's state in
+every frame. On pairs 2 and 3 every change must be a move of the startup
+order. Every change is printed with its frame, and the model's monitors are
+printed at each of its moves.
+
+A drop corrupts the channel at the receiving end of pairs 0 and 1 by
+inverting the far-end part of each ADC sample for the symbols chosen, taken
+four symbols after the far end's model sends them. For an export frame the
+burst covers its bits 500 to 523, inside the coefficient field, so that the
+frame is received with a bad CRC. For the marker it inverts 12 single
+symbols, 8 apart from bit 20, within the 16 errors that the marker detector
+accepts. ``+DROP_TO`` names the receiving chip (0 master, 1 slave),
+``+DROP_FRAME`` the index of the far end's export frame, ``+DROP_MARKER``
+the marker, and ``+LATE`` with ``+LATE_BY`` lengthens one chip's
+``SEQ_SEG5`` to change the order of arrival.
 
 Tests
 ~~~~~
@@ -645,6 +700,65 @@ Test                      What it checks
                           Every beat and its bit count against the FIFO reference,
                           ``CNT_RX_OVERRUN`` equal to the beats the reference drops,
                           and ``IRQ_STATUS.RX_OVERRUN`` set.
+``b2b_startup``           Both chips from IDLE to DATA through the sequencer, the
+                          export handshake, the marker and SWITCHOVER. Every state
+                          against the sequencer model, no FAIL and
+                          ``SEQ_STATUS.FAIL_CAUSE`` 0, ``CNT_EXPORT_GOOD`` and
+                          ``CNT_EXPORT_BAD`` equal to the model's counts, and
+                          600 DATA symbols with every beat against the model's
+                          decoder.
+``b2b_l1_frame*``         As ``b2b_startup`` with the far end's first or second
+                          export frame dropped on the way to the slave
+                          (``_to_slave``) or the master (``_to_master``). The drop
+                          must take place, and the model must count the frame as
+                          bad.
+``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 errors in the marker on the
+                          way to one chip
+``b2b_l1_*_late``         The first export frame dropped on the way to one chip,
+                          with the other chip's ``SEQ_SEG5`` 1,500 symbols longer,
+                          so that the frames of the two ends arrive in the other
+                          order
+``b2b_los_*``             Startup to DATA, 600 DATA symbols, then ``PAIR_CMD.RESET``
+                          of pair 0 on the master (``_master``) or the slave. The far end
+                          must return to SILENCE with ``CNT_SIGNAL_LOST`` 1, both
+                          ends must reach DATA again with no FAIL, and pairs 1 to
+                          3 must stay in DATA, pair 1 bit-exact with the model.
+                          On the slave chip ``pll_ref_pair_o`` and
+                          ``pll_ref_hold_o`` are read in slot 40 of every frame:
+                          hold high in the frame in which pair 0 is lost, the
+                          reference on pair 1 with hold high one frame later,
+                          hold low the frame after, and the reference back on
+                          pair 0 after its first frame in DATA.
+``b2b_l2_rate``           Startup to DATA, then 5 bits per symbol committed with
+                          ``COMMIT_AT_INDEX`` at the master's ``TX_DATA_INDEX`` plus
+                          200 for the master's transmitter and the slave's receiver
+                          of pair 0 (``+NEW_BITS`` changes the rate). The slave's
+                          sink is held for 40 symbols from 20 symbols before the
+                          change. Every beat and its bit count against the model,
+                          which changes its rates at the same index, beats with the
+                          new count seen, and ``CNT_RX_OVERRUN`` equal to the
+                          reference's drops, which must not be zero.
+``b2b_uc1``               Use case 1. Startup to DATA at 6 bits per symbol (128-PAM)
+                          on every pair, with the one-cycle strobe jitter of the
+                          strobe drivers and the sink ready in about 70 % of the
+                          cycles. Over 2,000 DATA symbols in CI, or the required
+                          40,000 with ``+FULL`` (``+UC1_SYMBOLS`` sets any length),
+                          ``EC_PROD_TOTAL`` and ``EC_UPD_TOTAL`` of every pair
+                          must grow by exactly 768 per symbol, ``EC_PROD_LAST`` and
+                          ``EC_UPD_LAST`` read 768 at both ends of the run, the
+                          converter counters stay 0 and ``CNT_RX_OVERRUN`` equals the
+                          reference's drops. The slicer MSE of every pair is
+                          printed beside the float model's.
+``b2b_uc4``               Use case 4. Startup to DATA, then pair 3 changes to
+                          4 bits per symbol at one index (master transmitter, slave
+                          receiver), the master swaps its pair 3 shaper banks, which
+                          hold the same taps, and the slave resets its pair 3.
+                          Meanwhile a snapshot of every set of slave pair 0 is
+                          requested, ``SNAP_IN_FORCE`` must read set two frames
+                          later, and the FFE and DFE windows and the first 16 echo
+                          taps of each phase, read twice 20 frames apart, must
+                          equal the model's held values. Pairs 0 to 2 must stay in
+                          DATA, pairs 0 and 1 bit-exact with the model.
 ========================= =============================================================
 
 Every test also makes the comparisons with the fixed-point model above in
@@ -818,6 +932,57 @@ Test                             What it checks
 A start metric of 16000 in place of 16256 is not seen by these tests. The
 exact start values are checked by the model's self-test only.
 
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys job for each ``.sby`` file in ``formal/``,
+with Yices as the solver. A job passes only when it ends with PASS within the
+time-out of ``formal/formal.mk``. Each proof top starts in reset and leaves
+every input free that no assumption names. The proof front end reads
+immediate assertions and clocked ``assert property`` of one expression, so the
+properties are written in that form in ``formal/``. The same properties run in
+the simulator as concurrent assertions, either by binding the property module
+itself or through a checker of their own in ``rtl/checkers/``.
+
+================== ================================================ ================ ========
+Job                What it proves                                   Kind and depth   Time
+================== ================================================ ================ ========
+mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  21 s
+                   RAM reads and write-back, delta loads and uses,
+                   reduction, rounding and estimate slots
+mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  74 s
+mz_nlms_step       Step control gain hold and load slots            k-induction, 28  25 s
+mz_nlms_update     Step control update condition                    k-induction, 56  5 s
+mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  15 s
+                   38 and once a frame, the decision and error
+                   pulses only in slot 40 and once a frame, after
+                   z(n), xf only in slot 31, equalizer writes only
+                   in slots 0 to 10, feedback writes only in slots
+                   0 to 7 and only after a decision in the frame
+                   before, the feedback step loaded in slot 41,
+                   the feedback sum rounded in slots 8 to 35, and
+                   the equalizer's error always that of the last
+                   decision slot (zero without a decision)
+mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   6 s
+                   the candidate that is smaller as an unwrapped
+                   number, and the first level of the best-state
+                   search keeps the smaller state, for every pair
+                   of 17-bit metrics whose unwrapped values differ
+                   by less than 2^16
+================== ================================================ ================ ========
+
+The times are those of one ``make formal`` run. In mz_rx_schedule the decision
+unit's mode, slicer and feedback equalizer are joined in the proof top as the
+receiver specification connects them, because the decision unit's top is not
+built yet. The slicer takes z(n) with a free value and a free feedback sum, so
+the proof covers every value and keeps the multipliers out. In
+mz_tcs_pm_compare the metrics of the add-compare-select are any values the
+registers can hold, and the branch metrics are free.
+
+The spread bound of the receiver specification (no two compared metrics
+2^16 or more apart) is not proved, so mz_tcs_pm_compare holds under that
+bound as an assumption. The known issues list the attempt.
+
 Mutants
 -------
 
@@ -854,7 +1019,8 @@ the function, to the unit of one miter, and counts it only when the proof
 ends with a counterexample. The receiver front end's miter (m021, m022)
 refutes the echo estimate added in place of subtracted. Its counterexample
 at step 49 shows the step control's outputs apart while the compared port
-fields agree, so the comparison through the step control is live. abc pdr
-took 502 s of wall-clock time and 193 s of processor time on a loaded
-machine. The echo canceller's miter failed the same check when it was run
+fields agree, so the comparison through the step control is live. Run by
+hand with the same script, abc pdr took 502 s of wall-clock time and 193 s
+of processor time on a loaded machine. Under a heavier load the runner
+stopped the same check at its 900 s limit and counted it as failed. The echo canceller's miter failed the same check when it was run
 by hand, but that planted fault is not recorded.

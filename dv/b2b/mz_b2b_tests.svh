@@ -391,6 +391,31 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_postcursor postcursor;
   mz_b2b_duplex duplex;
   mz_b2b_backpressure backpressure;
+  mz_b2b_startup startup;
+  mz_b2b_loss loss;
+  mz_b2b_rate rate;
+  mz_b2b_uc1 uc1;
+  mz_b2b_uc4 uc4;
+  if (name == "b2b_startup" || name.substr(0, 6) == "b2b_l1_") begin
+    startup = new(name, env);
+    return startup;
+  end
+  if (name == "b2b_los_master" || name == "b2b_los_slave") begin
+    loss = new(name, env, name == "b2b_los_slave");
+    return loss;
+  end
+  if (name == "b2b_l2_rate") begin
+    rate = new(name, env);
+    return rate;
+  end
+  if (name == "b2b_uc4") begin
+    uc4 = new(name, env);
+    return uc4;
+  end
+  if (name == "b2b_uc1") begin
+    uc1 = new(name, env);
+    return uc1;
+  end
   case (name)
     "b2b_data_short": begin
       data = new(name, env, "short", 3);

@@ -2269,7 +2269,7 @@ static void test_sequencer(void) {
   seq_run(3, SLAVE, ST_FAR_TRAIN, 0, 100, &next, &events);
   check("slave's segment 4 goes on to DUPLEX_TRAIN", next, ST_DUPLEX_TRAIN);
 
-  /* Growth monitor takes the growth of the symbol before */
+  /* Growth monitor: zero in the first data frame, then the growth given */
   mz_model_pair_reset(2);
   mz_model_seq_symbol(2, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       0, &next, &events);
@@ -2277,17 +2277,13 @@ static void test_sequencer(void) {
                       1, &next, &events);
   check("growth zero in the first data frame",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), 0);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 8000, 0, 1, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 0, 1, 0, 0, 0, 0,
                       1, &next, &events);
   check("growth of symbol 0 in the second data frame",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1,
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 8000, 0, 0, 0, 0, 0, 0, 1,
                       &next, &events);
-  check("growth in flight dropped when data mode ends",
-        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
-                      &next, &events);
-  check("growth holds without a growth given",
+  check("growth holds outside data mode",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
 }
 

@@ -78,8 +78,6 @@ typedef struct {
   uint32_t pwr_e;
   uint32_t pwr_ed;
   uint32_t pm_growth;
-  int growth_pending;
-  int growth_last;
 } seq_model;
 
 static seq_config seq_configs[MAX_PAIRS];
@@ -325,15 +323,11 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
   s->pwr_r = leaky(s->pwr_r, square_q118(res0), c->mon_shift);
   s->pwr_e = leaky(s->pwr_e, (uint64_t)((int64_t)e * e), c->mon_shift);
   s->pwr_ed = leaky(s->pwr_ed, square_q118(res0), c->ed_shift);
-  /* Growth of symbol n - 1, given after the update of its own frame */
-  if (rx_first) {
-    s->pm_growth = 0;
-  } else if (rx_data && s->growth_pending) {
-    s->pm_growth = leaky(s->pm_growth, (uint64_t)s->growth_last << MON_GROWTH_SHIFT,
+  if (rx_first) s->pm_growth = 0;
+  if (growth_valid && rx_data && !rx_first) {
+    s->pm_growth = leaky(s->pm_growth, (uint64_t)growth << MON_GROWTH_SHIFT,
                          c->mon_shift) & MON_GROWTH_MAX;
   }
-  s->growth_pending = growth_valid && rx_data;
-  s->growth_last = growth;
   energy = s->pwr_ed >= c->ed_level;
 
   /* Decide the state of frame n + 1 */
