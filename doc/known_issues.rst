@@ -57,12 +57,6 @@ Test                           Reason
 ``tx_training_export``         The segment guard is not built, so the echo
                                canceller updates during the first ``SEQ_GUARD``
                                symbols of a manual ECHO_TRAIN.
-``ec_erle_short``,             ``SEQ_GUARD`` is not mapped, and the tests set it to
-``ec_erle_medium``,            zero.
-``ec_erle_long``,
-``ec_silent_p_zero``,
-``ec_leak_edges``,
-``ec_counters``, ``ec_window``
 ============================== ====================================================
 
 Failing tests
