@@ -216,7 +216,7 @@ class mz_tb_env;
       tb_error($sformatf("pair %0d: rx_payload_valid_o high in reset", p));
     end
     if ((pr.in_reset || (pr.state_act == ST_IDLE && pr.state_prev == ST_IDLE)) &&
-        vif.pll_phase_o[p] !== '0) begin
+        vif.pll_phase_o[p] !== (pr.phase_hold ? pr.phase_prev : 16'd0)) begin
       tb_error($sformatf(
                "pair %0d: pll_phase_o 0x%04h while the timing loop is off", p, vif.pll_phase_o[p]));
     end
@@ -230,7 +230,10 @@ class mz_tb_env;
   // irq_o follows IRQ_SUMMARY one cycle later
   function void check_irq();
     bit expected = 0;
-    for (int p = 0; p < TB_PAIRS; p++) expected |= pairs[p].req_prev;
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      if (pairs[p].rxd.overrun_open(slot) || (slot == 0 && pairs[p].rxd.overrun_now)) return;
+      expected |= pairs[p].req_prev;
+    end
     irq_checks++;
     if (vif.irq_o !== expected) begin
       tb_error($sformatf(
@@ -333,9 +336,10 @@ class mz_tb_env;
 
     // Run the decision side with the sequencer's equalizer start and the
     // snapshots in force
-    pr.rxd.model_symbol(frame, mz_model_seq_status(p)[SEQ_FFE_ON],
+    pr.rxd.model_symbol(frame, mz_model_seq_status(p) [SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);
+    if (pr.rxd.overrun_now) pr.raise(IRQ_RX_OVERRUN, CNT_RX_OVERRUN);
     pr.d1 = 0;
     pr.d0 = 0;
     if (pr.rx.last_saturations != 0) begin
@@ -355,12 +359,15 @@ class mz_tb_env;
     obs.dfe_export = vif.obs_dfe_export[p];
     obs.status = vif.obs_tcs_status[p];
     obs.event_pulse = vif.obs_tcs_event[p];
-    obs.phase = vif.pll_phase_o[p];
+    // Compare the first reset cycle's held phase word above, not here
+    obs.phase = pairs[p].phase_hold ? 16'd0 : vif.pll_phase_o[p];
     obs.rx_valid = vif.rx_payload_valid_o[p];
     obs.rx_data = vif.rx_payload_data_o[p];
     obs.rx_bits = vif.rx_payload_bits_o[p];
     obs.rx_ready = vif.rx_payload_ready_i[p];
     pairs[p].rxd.observe(obs, frame, slot, pairs[p].in_reset);
+    pairs[p].phase_hold = 0;
+    pairs[p].phase_prev = vif.pll_phase_o[p];
   endfunction
 
   function void datapath_cycle(int p);
@@ -446,7 +453,11 @@ class mz_tb_env;
     bit manual_next = pr.manual_act;
     bit committed = 0;
     bit tx_data_sent = pr.last_kind == KIND_DATA;
+    bit ack_pulse = pr.last_kind == KIND_EXPORT && pr.header_ack &&
+        pr.last_export_pos == EXPORT_FRAME_SYMBOLS - 1;
     bit rx_first;
+    bit rx_data;
+    int flags;
 
     if (pr.in_reset) begin
       pr.dac_valid = 0;
@@ -486,11 +497,26 @@ class mz_tb_env;
       pr.cai_rx_pend = 0;
     end
 
+    // ACK_SENT from the end of the frame that sent the last symbol of an
+    // acknowledging export frame
+    if (ack_pulse) pr.ack_sent = 1;
+    if (pr.ack_sent) pr.rxd.set_ack_sent(frame);
+
     // Sequencer and monitors with the results of the symbol that ends
-    rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+    if (pr.rxd.enabled) begin
+      rx_data  = pr.rxd.rx_data != 0;
+      rx_first = rx_data && pr.rxd.data_index == 0;
+      flags    = pr.rxd.flags;
+    end else begin
+      rx_data  = pr.rx_data_mode;
+      rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
+      flags    = 0;
+    end
     mz_model_seq_symbol(p, int'(regs.role_act), int'(pr.manual_act), int'(manual_next), forced,
-                        pr.rx.last_dg0, pr.rx.last_res0, 0, 0, 0, int'(rx_first),
-                        int'(pr.rx_data_mode), 0, 0, 0, 0, int'(tx_data_sent), new_state, events);
+                        pr.rx.last_dg0, pr.rx.last_res0, pr.rxd.e, pr.rxd.growth_before_valid,
+                        pr.rxd.growth_before, int'(rx_first), int'(rx_data), flags & 1,
+                        (flags >> 1) & 1, (flags >> 2) & 1, int'(pr.ack_sent), int'(tx_data_sent),
+                        new_state, events);
     pr.seq_symbols++;
     for (int m = 0; m < MONITORS; m++) pr.mon_rec[frame][m] = mz_model_seq_monitor(p, m);
     pr.energy_rec[frame] = mz_model_seq_status(p) >> SEQ_ENERGY & 1;
@@ -527,6 +553,7 @@ class mz_tb_env;
       pr.growth_seen   = 1;
     end
     if (new_state inside {ST_DFE_EXPORT, ST_SWITCHOVER}) pr.export_seen = 1;
+    if (new_state == ST_DFE_EXPORT && pr.state_prev != ST_DFE_EXPORT) pr.ack_sent = 0;
     if (new_state inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN}) pr.dfe_known = 0;
     if (pr.rx_data_mode && pr.cai_rx_pend && 32'(frame + 1 - pr.rx_data_frame) == pr.cai_index)
     begin
@@ -546,12 +573,16 @@ class mz_tb_env;
     int x;
     int dac[4];
     int tx_data;
+    int export_ack;
     int unsigned used_beat = beat_valid ? (beat & ((1 << bits) - 1)) : 0;
     int kind;
 
-    mz_model_tx_symbol(p, state, bits, 0, int'(beat_valid), int'(used_beat), pr.bank, x, dac[0],
-                       dac[1], dac[2], dac[3], tx_data);
+    // The header's acknowledge is HOLD_FAR as it is when the first sync bit is formed
+    export_ack = pr.rxd.enabled ? pr.rxd.flags & 1 : 0;
+    mz_model_tx_symbol(p, state, bits, export_ack, int'(beat_valid), int'(used_beat), pr.bank, x,
+                       dac[0], dac[1], dac[2], dac[3], tx_data);
     kind = mz_model_tx_kind(p);
+    if (kind == KIND_EXPORT && mz_model_export_pos(p) == 0) pr.header_ack = export_ack != 0;
     if (!fresh && tx_data != int'(pr.data_next)) begin
       tb_error($sformatf(
                "pair %0d symbol %0d: model DATA=%0d, rules give %0d (state %0d)",
