@@ -59,6 +59,7 @@ Test                     Reason
                          echo estimates then differ from the model too, because the
                          model's decision deltas use its own e(n).
 ======================== ==========================================================
+
 ========================= ==========================================================
 Test                      Stimulus, expected and seen
 ========================= ==========================================================

@@ -102,8 +102,11 @@ A commit that clears ``MODE.MANUAL``         The sequencer takes over the state 
                                              counts at zero
 ``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
                                              before
-Sequencer, monitor and decision-side         Not checked in the frame of a
-registers                                    ``PAIR_CMD.RESET`` write, before or after it
+Sequencer, monitor and decision-side         In the frame of a ``PAIR_CMD.RESET`` write,
+registers                                    sequencer and monitor reads before the write
+                                             are checked, except those in slots 45 to 47.
+                                             Decision-side reads and reads after the write
+                                             are not checked.
 ``EXPORT_STATUS``, ``CNT_EXPORT_*``          A read in slots 39 to 47 of frame n returns the
                                              value after symbol n or after symbol n - 1, an
                                              earlier read that after symbol n - 1.
