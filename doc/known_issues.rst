@@ -18,8 +18,8 @@ Decision unit at the top level               Built with the trellis decoder insi
 Sequencer, snapshots and monitors            Built. The back-to-back startup tests drive the
                                              sequencer from IDLE to DFE_EXPORT, and every state
                                              change agrees with the sequencer model. Snapshots
-                                             and the loss of far-end signal are not yet reached
-                                             by a top-level test.
+                                             and the loss of far-end signal are checked by
+                                             ``snap_reads`` and ``los_ref_move``.
 Layout (``make pnr``)                        Not built. Only synthesis has been run.
 ============================================ ===================================================
 
@@ -31,34 +31,18 @@ These top-level tests fail against the present design and are listed in
 failing. Each was read against the specification, which decides that the
 design differs.
 
-============================== =============================================Test                           Reason
 ============================== ====================================================
-``seq_regs``                   The sequencer, monitor, receiver and export
-                               registers are not mapped.
-``seq_silence``                The sequencer is not built, so a pair stays in IDLE
-                               with ``SEQ_CTRL.ENABLE`` set.
-``seq_slave_onset``            No onset detection, and the registers are not
-                               mapped.
-``seq_erle``                   No ERLE check, and the monitors are not mapped.
-``snap_reads``                 Snapshots are not built, and the FFE and DFE windows
-                               answer with an error.
-``coef_resets``                The FFE and DFE windows answer with an error outside
-                               a reset.
-``los_ref_move``               Loss of signal is not built, so the pair stays in
-                               DATA and the timing reference does not move.
-``rx_commit_index``            The receive DATA counter and the receive half of
-                               ``COMMIT_AT_INDEX`` are not built.
+Test                           Reason
+============================== ====================================================
+``seq_regs``                   After a global reset, pair 0 on the loud ramp
+                               (seeds 1 and 5). Expected ``SEQ_STATUS.ENERGY`` set
+                               in slot 45 of frame 3, whose slot-44 update brings
+                               ``MON_PWR_ED`` to 0x00d7bcac, above
+                               ``SEQ_ED_LEVEL``. Seen: ENERGY clear in slot 45 and
+                               set in slot 47 of that frame, so the flag lags the
+                               monitor.
 ``tx_data_index``              ``TX_DATA_INDEX`` keeps the length of the run
                                through the first frame after a DATA run.
-``tx_training_export``         The segment guard is not built, so the echo
-                               canceller updates during the first ``SEQ_GUARD``
-                               symbols of a manual ECHO_TRAIN.
-``ec_erle_short``,             ``SEQ_GUARD`` is not mapped, and the tests set it to
-``ec_erle_medium``,            zero.
-``ec_erle_long``,
-``ec_silent_p_zero``,
-``ec_leak_edges``,
-``ec_counters``, ``ec_window``
 ============================== ====================================================
 
 Failing tests
@@ -75,7 +59,7 @@ Test                     Reason
                          echo estimates then differ from the model too, because the
                          model's decision deltas use its own e(n).
 ======================== ==========================================================
-=======
+
 ========================= ==========================================================
 Test                      Stimulus, expected and seen
 ========================= ==========================================================
@@ -343,9 +327,6 @@ Weaknesses found
   the netlist before repair (-1.92 ns, a 32-bit ripple adder behind the
   update enable), ahead of the echo lane (-1.79 ns). The synthesis estimate
   of the same run meets the clock with 0.34 ns to spare.
-- The sequencer's decisions, guards, monitors and snapshots have been run
-  only in a throwaway harness of the control unit, against the startup
-  specification. No testbench of the project checks them yet.
 - The proofs of m013 and m017 need about 460 s of processor time each. On a
   machine shared with other jobs, one run of ``make mutants`` stopped both at
   the runner's limit of 900 s of wall-clock time, and both passed when run
@@ -391,10 +372,12 @@ Weaknesses found
   checked.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter through a channel.
-- The sequencer's timing where the specification leaves a cycle open
-  (``ENABLE``, the first frame after a pair reset, timeouts counted in frames,
-  the hand-over from a manual state) is the testbench's reading, listed in the
-  verification document, section Rules settled by the testbench.
+- At the hand-over from a manual state, the testbench starts the quiet and
+  loss counts at zero, which the startup specification does not state (the
+  verification document, section Rules settled by the testbench).
+- A sequencer or monitor read in slots 45 to 47 of the frame of a pair reset,
+  issued before the reset write, is left unchecked, because the reset drops
+  the monitor update of that frame.
 - The back-to-back testbench runs the fixed-point model on pairs 0 and 1 of
   each chip only, because the model holds four pairs. On pairs 2 and 3 the
   MSE reference is the testbench's float equalizer, which takes the
@@ -421,7 +404,3 @@ Weaknesses found
   and long loops are then too weak for error-free 16-PAM, so their
   data tests can fail on the payload check even with a correct design. The
   NEXT tables of the long loop are only 19 to 23 dB below its channel.
-- A window read of the DFE coefficients completes at once, also while a
-  snapshot of them is requested but not yet in force. The wait that the
-  startup specification gives for such a read must come from the control
-  unit, which knows the request.

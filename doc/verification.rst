@@ -97,25 +97,16 @@ DFE and FFE windows                          Checked from a reset until the loop
                                              slots 11 to 47, and in slots 0 to 10 while a
                                              snapshot holds the set. Other reads in slots 0
                                              to 10 are not checked.
-``SEQ_CTRL.ENABLE`` written in frame n       The pair leaves IDLE for SILENCE at the end of
-                                             frame n + 1, because the sequencer decides on
-                                             the value in force in the frame that ends
-First frame after a pair reset               IDLE, also with ``ENABLE`` set
-Segment, silence and export timeouts         Counted in frames from the first frame of the
-                                             state, so a limit L ends the state at the end
-                                             of the frame in which ``SEQ_COUNT`` is L - 1
 A commit that clears ``MODE.MANUAL``         The sequencer takes over the state in force at
                                              the next boundary, with its quiet and loss
-                                             counts at zero. An ECHO_TRAIN or FAR_TRAIN
-                                             taken over is the role's first segment in
-                                             that state.
-``MON_*``, ``SEQ_STATUS.ENERGY``             A read in slot 45 or later returns the update of
-                                             its own frame, an earlier read that of the frame
-                                             before
+                                             counts at zero
 ``SEQ_STATUS.FFE_ON``, ``RX_DATA``           The value of the read's frame or of the frame
                                              before
-Sequencer, monitor and decision-side         Not checked in the frame of a
-registers                                    ``PAIR_CMD.RESET`` write, before or after it
+Sequencer, monitor and decision-side         In the frame of a ``PAIR_CMD.RESET`` write,
+registers                                    sequencer and monitor reads before the write
+                                             are checked, except those in slots 45 to 47.
+                                             Decision-side reads and reads after the write
+                                             are not checked.
 ``EXPORT_STATUS``, ``CNT_EXPORT_*``          A read in slots 39 to 47 of frame n returns the
                                              value after symbol n or after symbol n - 1, an
                                              earlier read that after symbol n - 1.
@@ -134,7 +125,6 @@ registers                                    ``PAIR_CMD.RESET`` write, before or
 Read of a held set before the hold           Completes in slot 0 of the next frame (FFE and
                                              DFE windows), or two slots after the row read of
                                              the next frame's pass (echo window)
-``SNAP_RELEASE`` while a request waits       Cancels the request, as in one write
 ============================================ ===============================================
 
 The reference also makes these choices. The acknowledge bit of an export
@@ -452,7 +442,9 @@ Test                         What it checks                                     
                              reference tap reads ``RX_FFE_REF`` and refuses a write.
                              Through a pair reset the settings keep and the rest
                              clears. Monitors read in random slots on the loud ramp
-                             with random shifts.
+                             with random shifts. After a global reset, ``SEQ_STATUS``
+                             read in slot 45 of eight frames, each read followed by
+                             one of ``MON_PWR_ED``.
 ``seq_silence``              ``ENABLE`` on three pairs of a master chip, the quiet      IDLE to SILENCE, quiet count, master's
                              count on two quiet pairs and their move to ECHO_TRAIN with move to ECHO_TRAIN, silence timeout,
                              the guard. The pair on the loud ramp fails by the silence  FAIL and its cause, ``IRQ_STATUS.FAIL``

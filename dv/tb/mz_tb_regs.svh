@@ -605,7 +605,8 @@ class mz_tb_regs;
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
     if (data[CMD_RESET]) begin
-      drop_seq_reads(p);
+      // Settle this pair's queued reads first, because the reset drops the records they need
+      check_seq_reads(frame, p);
       pr.pair_reset(frame, slot);
       return;
     end
@@ -699,24 +700,19 @@ class mz_tb_regs;
     return 1;
   endfunction
 
-  function bit energy_at(mz_tb_pair_ref pr, longint unsigned f, int s);
+  function bit energy_at(mz_tb_pair_ref pr, longint unsigned f, int s, output bit value);
     longint unsigned from = s > MON_UPDATE_SLOT ? f : f - 1;
-    if (from < pr.seq_first_frame || f == 0 || !pr.energy_rec.exists(from)) return 0;
-    return pr.energy_rec[from];
+    value = 0;
+    if (from < pr.seq_first_frame || f == 0) return 1;
+    if (!pr.energy_rec.exists(from)) return 0;
+    value = pr.energy_rec[from];
+    return 1;
   endfunction
 
-  // A pair reset clears the records that the reads of its frame wait for
-  function void drop_seq_reads(int p);
-    seq_read_t keep[$];
-    foreach (seq_reads[i]) begin
-      if (seq_reads[i].pair == p && seq_reads[i].frame == frame) seq_reads_unchecked++;
-      else keep.push_back(seq_reads[i]);
-    end
-    seq_reads = keep;
-  endfunction
-
-  // Check the queued reads whose frames have ended
-  function void check_seq_reads(longint unsigned now);
+  // Check the queued reads whose frames have ended, or every read of one pair
+  // that is about to be reset. A read of the reset frame that needs the
+  // frame's own monitor update, or a decision-side read, is then left unchecked.
+  function void check_seq_reads(longint unsigned now, int reset_pair = -1);
     seq_read_t keep[$];
     foreach (seq_reads[i]) begin
       seq_read_t rd = seq_reads[i];
@@ -727,8 +723,16 @@ class mz_tb_regs;
       bit known = 1;
       bit other_ok = 0;
 
-      if (rd.frame > now) begin
+      if (reset_pair >= 0 ? rd.pair != reset_pair : rd.frame > now) begin
         keep.push_back(rd);
+        continue;
+      end
+
+      // Leave the decision-side reads of a reset frame to the records that the reset keeps
+      if (reset_pair >= 0 && !(rd.offset inside {REG_SEQ_STATUS, REG_SEQ_COUNT, REG_MON_PWR_D,
+                                                 REG_MON_PWR_R, REG_MON_PWR_E, REG_MON_PWR_ED,
+                                                 REG_MON_PM_GROWTH})) begin
+        seq_reads_unchecked++;
         continue;
       end
       if (!rd.in_reset) begin
@@ -738,10 +742,12 @@ class mz_tb_regs;
             if (known) value = pr.seq_count_rec[rd.frame];
           end
           REG_SEQ_STATUS: begin
-            known = pr.seq_status_rec.exists(rd.frame) && pr.rx_data_rec.exists(rd.frame);
+            bit energy;
+            known = pr.seq_status_rec.exists(rd.frame) && pr.rx_data_rec.exists(rd.frame) &&
+                energy_at(pr, rd.frame, rd.slot, energy);
             if (known) begin
               value = pr.seq_status_rec[rd.frame];
-              value[SEQ_ENERGY] = energy_at(pr, rd.frame, rd.slot);
+              value[SEQ_ENERGY] = energy;
               value[SEQ_RX_DATA] = pr.rx_data_rec[rd.frame];
               // FFE_ON and RX_DATA may change in the frame after the state does
               other = value;
