@@ -456,7 +456,8 @@ module mz_seq
   assign in_sequence  = ~manual_i & (state_i != ST_IDLE) & (state_i != ST_FAIL);
   assign segment_o    = in_sequence ? segment_q : SEG_NONE;
   assign onset_wait_o = running & (role_i == ROLE_SLAVE) & (state_i == ST_SILENCE) & quiet_done_q;
-  assign energy_o     = energy_q;
+  // Show ENERGY in the cycle in which the monitor crosses the level
+  assign energy_o     = (mon_i.pwr_ed >= cfg_i.ed_level);
   assign fail_cause_o = fail_cause_q;
   assign count_o      = count_q;
   assign guard_o      = guard_q;

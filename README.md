@@ -10,20 +10,24 @@ cycles (slots).
 ```
                  APB4, irq, PLL reference
                          |
-                      mz_ctl   frame timer, APB slave, registers, commits, resets
-                         |     per-pair control and coefficient bus
-   +---------------------+------------------------------------------------+
-   | mz_pair (x NUM_PAIRS)                                                |
-   |                                                                      |
-   |  tx payload --> mz_tx --x(n)--+--> mz_shp --> DAC FIFO --> DAC       |
-   |   scrambler, trellis encoder, |                                      |
-   |   mapper, 64-tap precoder,    +--> mz_ec (768 taps, 27 SRAM macros)  |
-   |   training and export frames  +--> mz_nlms (P, reciprocal, delta)    |
-   |                                        | delta        | echo         |
-   |                                        v              v              |
-   |  ADC --> ADC FIFO --> mz_rx front end (DC, gain, echo subtraction)   |
-   |                          residual --> mz_nlms                        |
-   +----------------------------------------------------------------------+
+                      mz_ctl   frame timer, APB slave, registers, commits, resets,
+                         |     sequencers, monitors, snapshots
+   +---------------------+-------------------------------------------------+
+   | mz_pair (x NUM_PAIRS)                                                 |
+   |                                                                       |
+   |  tx payload --> mz_tx --x(n)--+--> mz_shp --> DAC FIFO --> DAC        |
+   |   scrambler, trellis encoder, |                                       |
+   |   mapper, 64-tap precoder,    +--> mz_ec (768 taps, 27 SRAM macros)   |
+   |   training and export frames  +--> mz_nlms (P, reciprocal, delta)     |
+   |                                        | delta        | echo          |
+   |                                        v              v               |
+   |  ADC --> ADC FIFO --> mz_rx: front end (DC, gain, echo subtraction),  |
+   |                       32-tap T/2 FFE, filtered symbols, timing loop --> phase word
+   |                          | z(n)                ^ y(n), a(n), e(n)     |
+   |                          v                     |                      |
+   |                       mz_tcs: 64-tap DFE, slicers, Viterbi decoder,   |
+   |                       export receiver --> rx payload FIFO             |
+   +-----------------------------------------------------------------------+
 ```
 
 ## Features
@@ -39,36 +43,49 @@ What is built and tested:
   scramblers with master and slave polynomials, 16-state systematic feedback
   trellis encoder, set-partitioned mapper for 16- to 128-PAM, 64-tap
   Tomlinson-Harashima precoder with staging and active banks, 2-PAM training
-  generator, export frames with CRC, marker and switch-over.
+  generator, export frames with CRC, acknowledge, marker and switch-over.
 - Shaper: four-phase polyphase interpolator, 96 taps, two banks swapped only
   at a symbol boundary.
 - Converter FIFOs with start rules, and zero substitution and discard counts
   that keep every sample at its place after an error.
 - Echo canceller: 384 taps at each of two receive phases, one pass of 768
   products and 768 coefficient updates per symbol on 16 filter and 16 update
-  lanes, delayed LMS with a one-symbol delay, 40-bit saturating accumulation,
-  coefficients and delay lines in SRAM behind a RAM wrapper, a clearing pass
-  after every reset, APB coefficient access riding on the pass, and work and
-  saturation counters.
+  lanes, delayed LMS with a one-symbol delay, residual-driven in echo
+  training and decision-driven in the full-duplex states, 40-bit saturating
+  accumulation, coefficients and delay lines in SRAM behind a RAM wrapper, a
+  clearing pass after every reset, APB coefficient access riding on the
+  pass, and work and saturation counters.
 - NLMS step control: leaky transmit power, a reciprocal from a seed table and
   two Newton-Raphson steps forming mu/(eps + P), four gears and a tracking
   step, freeze, and the hold for 384 symbols after the transmitter turns on.
-- Receiver front end: DC removal, gain and echo subtraction.
-- Register file with staged configuration committed at a frame boundary or
-  at a DATA symbol index, pair reset, counters, sticky interrupt flags, and
-  the timing reference hold and move. The C register header is
-  `include/mz_regs.h`.
-- Trellis decoder (branch metrics, modular path metrics, 48-symbol
-  traceback, descrambler), tested on its own and not yet part of the top
-  level.
-- Back-to-back testbench: two chips through the test loops' echo, channel
-  and NEXT responses with the sampling phase applied, checked against the
-  fixed-point and floating-point models. Its tests wait for the receive
-  units and are listed as known failures.
+- Receive unit: DC removal, gain, echo subtraction, a 32-tap T/2 equalizer
+  with LMS and a fixed reference tap, the filtered symbols for the echo
+  canceller, and a Mueller-Muller timing detector with a
+  proportional-integral loop driving the phase word.
+- Decision unit: 64-tap DFE with zero-delay 2-PAM decisions and sign LMS,
+  modulo slicer, 16-state Viterbi decoder with modular path metrics and a
+  48-symbol traceback that carries each symbol's rate, descrambler, 16-beat
+  receive payload FIFO with overrun count, and the export-frame receiver
+  that loads the far end's coefficients into the precoder.
+- Control unit: register file with staged configuration committed at a
+  frame boundary or at a transmit or receive DATA symbol index, pair reset,
+  counters, sticky interrupt flags, a sequencer per pair from IDLE to DATA
+  in the master and slave orders with guards, ERLE and MSE checks, the
+  export handshake, timeouts and loss of signal, MSE, ERLE and path-metric
+  monitors, coherent snapshots, and the timing reference hold and move. The
+  C register header is `include/mz_regs.h`.
+- Testbenches: the top-level testbench compares every DAC sample, echo
+  estimate, residual, delta, z(n), decision, error, filtered symbol, phase
+  word, beat, state and register with the bit-exact C model each symbol;
+  a back-to-back testbench runs two chips through the test loops' echo,
+  channel and NEXT responses with the sampling phase applied; unit
+  testbenches cover the echo canceller and the trellis decoder.
 
-The equalizer, timing loop, decision unit, sequencer, snapshots and monitors
-are specified but not built, so pair states are set through `MODE.MANUAL`.
-`doc/known_issues.rst` lists everything that is missing or weak.
+Back to back, both chips train from IDLE through the export handshake to
+DATA on the short loop in step with the model, but the link does not yet
+carry data: the echo cancellation collapses in full-duplex training, in the
+design and the model alike, so the data-mode acceptance figures are not yet
+measured. `doc/known_issues.rst` lists everything that is missing or weak.
 
 ## Using it
 
@@ -80,27 +97,26 @@ make ci
 
 It runs `lint` (Verilator and slang on the full and the one-pair build),
 `selftest` (the C model's known-answer checks), `test` (every test of every
-testbench, once as listed and once from a random start state), `elab`
-(synthesis lint: no latches, loops, undriven or multiply driven nets),
-`formal` (SymbiYosys proofs) and `mutants` (deliberate one-line faults in
-copies of the RTL). `make synth` synthesizes the full design. `make loops`
-regenerates the test loop tables in `dv/tests/cases` and needs Python with
-NumPy and SciPy. The tools that run each step, and their versions, are given
-in `tools/README.rst`.
+testbench, once as listed and once from a random start state; the
+back-to-back tests, which take minutes each, run once from a random start
+state), `elab` (synthesis lint: no latches, loops, undriven or multiply
+driven nets), `formal` (SymbiYosys proofs) and `mutants` (deliberate
+one-line faults in copies of the RTL). `make synth` synthesizes the full
+design. `make loops` regenerates the test loop tables in `dv/tests/cases`
+and needs Python with NumPy and SciPy. The tools that run each step, and
+their versions, are given in `tools/README.rst`.
 
 `make coverage` runs every test in Verilator and measures line and branch
 coverage of the RTL. It fails when a run fails, leaves no coverage data or
-the report lacks a line or branch figure. It is not part of `make ci` yet.
-The equalizer, decision unit and sequencer are not built, so a figure that
-CI enforced would leave them out, and the test plan's cover points are to be
-written as covergroups once every unit runs at the top level. Its run time
-is a second reason: the Verilator build of the top testbench alone took 53
-minutes on a busy shared machine, and under that load `tx_long_jitter` ran
-past the 600 s test limit.
+the report lacks a line or branch figure. It is not part of `make ci` yet,
+because the test plan's cover points are not yet written as covergroups
+and because its run time does not fit the CI budget with the back-to-back
+tests.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
-`test_loops.rst`, `verification.rst` and `design_review.rst`.
+`test_loops.rst`, `verification.rst`, `design_review.rst` and
+`known_issues.rst`.
 
 ## Measured results
 
@@ -108,14 +124,16 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 |---|---|---|---|
 | ERLE after 30,000 training symbols, short, medium and long loop, lowest pair | 57.34, 56.71, 57.85 dB | at least 55 dB | `make test` (`ec_erle_short`, `ec_erle_medium`, `ec_erle_long`) |
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
-| Bit-exact agreement with the C model | every DAC sample, residual, echo estimate, delta and pass count compared | exact | `make test` |
-| Tests (33 top-level and 23 unit test lines, each run twice) | 112 passed, 0 failed | all pass | `make test` |
-| Formal proofs (echo schedule, divisor bound, g hold, update hold) | 4 proved, unbounded | all proved | `make formal` |
+| Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
+| Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
+| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder | not measured (the link does not yet carry data back to back) | within 0.5 dB, equal | `make test` (`b2b_data_*`) |
+| Tests | TEST_COUNTS | all pass, known failures listed | `make test` |
+| Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, receive schedule) | 6 proved, unbounded | all proved | `make formal` |
 | Mutants (22 of 30 rows drawn so far) | 18 killed, 4 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, all testbenches | 97.8 % line (831 of 850), 98.5 % branch (869 of 882), points as Verilator counts them | 90 % | `make coverage`, with `tx_long_jitter` completed by hand past its time limit |
-| Cells, area, SRAM macros (full design) | 617,773 cells, 14.40 mm2, 108 macros | | `make synth` |
-| Echo canceller per pair | 86,851 cells, 2.57 mm2, 27 macros | | `make synth` |
-| Worst setup slack at 96 MHz, slow corner | -2.17 ns (missed) | 0 ns or more | `make synth` |
+| Line and branch coverage of the RTL, before the receive units and sequencer joined | 97.8 % line, 98.5 % branch (points as Verilator counts them) | 90 % | `make coverage` |
+| Cells, area, SRAM macros (full design) | 1,124,322 cells, 21.16 mm2, 108 macros | | `make synth` |
+| Echo canceller per pair | 111,599 cells, 2.83 mm2, 27 macros | | `make synth` |
+| Worst setup slack at 96 MHz, slow corner | -1.55 ns (missed) | 0 ns or more | `make synth` |
 
 ## Layout of the repository
 
