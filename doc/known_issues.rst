@@ -24,10 +24,13 @@ Tests that fail
 
 These tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing. The back-to-back tests agree with the fixed-point model in every
-compared value (x, dg, residual, z, y, a, e, xf and ``pll_phase_o`` on pairs
-0 and 1 of both chips) and with the model's decoder in every beat, so their
-failures lie in the link itself: the model fails in the same way.
+failing. On the short loop the back-to-back tests agree with the
+fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
+and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
+decoder in every beat, so the failures of ``b2b_duplex_short`` and
+``b2b_data_short`` lie in the link itself: the model fails in the same
+way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
+``b2b_l2_rate`` and ``b2b_postcursor`` pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -53,17 +56,33 @@ Test                        Stimulus, expected and seen
                             echo cancellation seen in ``b2b_duplex_short`` is the
                             likely cause. The design equals the model and its
                             decoder.
-Other ``b2b_*`` tests       They start as ``b2b_startup`` does, which now brings
-                            every pair of both chips to DATA on the short loop in
-                            step with the models (the sequencer used to enter DATA
-                            one frame early). ``b2b_l1_frame0_to_slave`` received
-                            the dropped export frame bad and reached DATA before
-                            that change. The others have not been run to their end
-                            since the bench's reference tap was corrected, and
-                            their checks after the startup (rate change, loss of
-                            signal and retraining, use cases 1 and 4, the medium
-                            and long loops, the postcursor loop and receive
-                            backpressure back to back) have never run.
+``b2b_data_long``,          Long loop. Master pair 0 differs from the fixed-point
+``b2b_duplex_long``         model from symbol 65 (z -64 where the model gives -32),
+                            the one comparison in which the design and the model
+                            part. Not yet traced.
+``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
+``b2b_duplex_medium``       limit (1,211,291 on master pair 0) and the DUPLEX_TRAIN
+                            slicer MSE is about -2 dB against 5 dB of the
+                            floating-point model.
+``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
+                            frame 14,364, and one pair differs from the model in y
+                            and e from about symbol 14,500.
+``b2b_l1_frame0_to_*_late`` One chip 1,500 symbols late. Two pairs enter DATA one
+                            frame before the sequencer model (frame 15,047 against
+                            SWITCHOVER in the model). The model and the design read
+                            the DATA entry differently when the receiver is in data
+                            mode before SWITCHOVER.
+``b2b_los_master``,         The test writes shaper bank 0 while it is in use, and the
+``b2b_los_slave``           write completes with PSLVERR as the interface
+                            specification gives. The test's own error, not yet
+                            corrected, so loss of signal back to back is not tested.
+``b2b_uc1``                 The testbench's counter reads spread over two frames,
+                            and master pair 0 differs from the model in y and e
+                            from symbol 14,452.
+``b2b_uc4``                 Master pairs 0 to 2 leave DATA while pair 3 changes
+                            rate, swaps its bank or is reset.
+``b2b_rx_backpressure``     The testbench's receive FIFO reference reaches 15 beats
+                            where the test expects 16 before it holds the sink.
 =========================== ==========================================================
 
 Targets not met
@@ -107,9 +126,11 @@ Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not
                                                           reach data at 128-PAM.
-Use case 4, changes under       Not measured              ``b2b_uc4`` and ``b2b_l2_rate`` are
-traffic back to back                                      written but have not run past the
-                                                          startup.
+Use case 4, changes under       Not met                   ``b2b_l2_rate`` (a rate change at
+traffic back to back                                      one DATA index, every beat compared)
+                                                          passes, but in ``b2b_uc4`` the other
+                                                          pairs leave DATA while one pair
+                                                          changes.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it

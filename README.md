@@ -82,10 +82,13 @@ What is built and tested:
   testbenches cover the echo canceller and the trellis decoder.
 
 Back to back, both chips train from IDLE through the export handshake to
-DATA on the short loop in step with the model, but the link does not yet
-carry data: the echo cancellation collapses in full-duplex training, in the
-design and the model alike, so the data-mode acceptance figures are not yet
-measured. `doc/known_issues.rst` lists everything that is missing or weak.
+DATA on the short loop in step with the model, also with a lost export
+frame, and a rate change at one DATA index keeps every decoded beat equal
+to the model's. The link does not yet carry data, because the echo
+cancellation collapses in full-duplex training, in the design and the model
+alike, so the data-mode acceptance figures are not yet measured. On the
+long loop the design and the model part at symbol 65. `doc/known_issues.rst`
+lists everything that is missing or weak.
 
 ## Using it
 
