@@ -24,7 +24,9 @@ module mz_ec_miter
     input pair_state_e                    state_i,
     input logic                           in_reset_i,
     input logic                           count_clear_i,
-    input nlms_status_t                   nlms_status_i
+    input nlms_status_t                   nlms_status_i,
+    input logic                           guard_i,
+    input logic                           snap_ec_i
 );
 
   // Run one frame timer for both copies
@@ -105,6 +107,8 @@ module mz_ec_miter
       .count_clear_i(count_clear_i),
       .ec_count_i   (gold_count),
       .nlms_status_i(nlms_status_i),
+      .guard_i      (guard_i),
+      .snap_ec_i    (snap_ec_i),
       .mapped_o     (gold_mapped),
       .ro_o         (gold_ro),
       .wr_err_o     (gold_wr_err),
@@ -125,6 +129,8 @@ module mz_ec_miter
       .count_clear_i(count_clear_i),
       .ec_count_i   (gate_count),
       .nlms_status_i(nlms_status_i),
+      .guard_i      (guard_i),
+      .snap_ec_i    (snap_ec_i),
       .mapped_o     (gate_mapped),
       .ro_o         (gate_ro),
       .wr_err_o     (gate_wr_err),
