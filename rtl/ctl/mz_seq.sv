@@ -65,6 +65,7 @@ module mz_seq
   logic                              guard_next_q;
   logic                              ffe_start_next_q;
   logic                              energy_q;
+  logic                              energy_now;
   logic                              growth_high_q;
   logic                              mse_ok_q;
   segment_e                          segment_q;
@@ -126,7 +127,7 @@ module mz_seq
       growth_high_q <= 1'b0;
       mse_ok_q      <= 1'b0;
     end else begin
-      energy_q      <= (mon_i.pwr_ed >= cfg_i.ed_level);
+      energy_q      <= energy_now;
       growth_high_q <= (mon_i.growth > cfg_i.los_metric);
       mse_ok_q      <= (mon_i.pwr_e <= cfg_i.mse_max);
     end
@@ -457,7 +458,8 @@ module mz_seq
   assign segment_o    = in_sequence ? segment_q : SEG_NONE;
   assign onset_wait_o = running & (role_i == ROLE_SLAVE) & (state_i == ST_SILENCE) & quiet_done_q;
   // Show ENERGY in the cycle in which the monitor crosses the level
-  assign energy_o     = (mon_i.pwr_ed >= cfg_i.ed_level);
+  assign energy_now   = (mon_i.pwr_ed >= cfg_i.ed_level);
+  assign energy_o     = energy_now;
   assign fail_cause_o = fail_cause_q;
   assign count_o      = count_q;
   assign guard_o      = guard_q;
