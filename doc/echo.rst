@@ -39,7 +39,7 @@ Product c x                         38 bits          LSB 2^-34
 Lane accumulator                    40 bits          LSB 2^-34, range [-32, 32), saturating
 Reduction sum                       44 bits          LSB 2^-34, exact
 Echo estimate echo_p                20 bits Q1.18    saturating
-Transmit power P                    32 bits unsigned Q1.31
+Transmit power P                    32 bits unsigned Q1.31, LSB 2^-22 with the decision source
 Step gain g                         28 bits unsigned LSB 2^-32, saturating
 Step delta                          24 bits          LSB 2^-30, saturating
 Step size mu                        16 bits unsigned LSB 2^-24
@@ -143,7 +143,7 @@ noise is as strong as the received signal. To keep the excess echo about
 normalized step must stay below about 6e-5, and the canceller's time constant
 (384 taps divided by the step) becomes several million symbols, that is
 seconds. The slicer error has the far-end signal removed, so the gradient
-noise falls to the slicer noise, and the step can be about a thousand times
+noise falls to the slicer noise, and the step can be several hundred times
 larger. In half-duplex ECHO_TRAIN the far end is silent, the raw residual is
 the exact error, and no trained equalizer is needed, so the residual source
 is used there.
@@ -260,16 +260,37 @@ NLMS step control
 Transmit power
 ~~~~~~~~~~~~~~
 
-P(n) is a leaky average of x(n)^2 with leak shift L (``NLMS_LEAK``, 6 to 8):
+P(n) is a leaky average of the square of the operand that the update
+multiplies by delta, with leak shift L (``NLMS_LEAK``, 6 to 8). In a state
+without the decision source the operand is x, and in a state with it the
+operand is the filtered symbol of each tap's phase, so X(n) is the mean
+square of xf_0(n - 1) and xf_1(n - 2), the two values that pass n shifts in:
 
 .. math::
 
-   X(n) = x(n)^2 \cdot 2^9, \qquad P(n) = P(n-1) + \left((X(n) - P(n-1)) \gg L\right)
+   X(n) = x(n)^2 \cdot 2^9 \quad\text{or}\quad
+   X(n) = \left(xf_0(n-1)^2 + xf_1(n-2)^2\right) \gg 1, \qquad
+   P(n) = P(n-1) + \left((X(n) - P(n-1)) \gg L\right)
 
-x(n)^2 is exact in Q0.22, so X is at most 2^31, and P is zero after reset.
-Because the shift rounds down, P moves toward X without passing it. So P is
-never negative, never above 2^31, and reaches exactly zero while x is zero.
-P is updated every symbol, whatever the state.
+The state in frame n chooses the form. x(n)^2 is exact in Q0.22 and the
+squares of xf in Q8.22, so either X is at most 2^31, and P is zero after
+reset. Because the shift rounds down, P moves toward X without passing it.
+So P is never negative, never above 2^31, and reaches exactly zero while its
+operand is zero. P is updated every symbol, whatever the state.
+
+The decision source must be normalized by the power of xf. Both e(n) and xf
+carry the equalizer's gain, so with P formed from x the step of the decision
+update would grow with the square of that gain. With the reference tap near
+4.2 (short loop) and 16.8 (medium loop), the step is then about 17 and 280
+times the intended one, which makes the canceller noisy on the short loop
+and unstable on the medium loop. With P formed from xf, the normalized step
+of the decision update over its 768 taps is 768 mu, independent of the
+equalizer, and ``NLMS_MU_TRACK`` at its reset value gives 1/32.
+
+When the master moves from ECHO_TRAIN into DUPLEX_TRAIN, P still holds the
+power of x and approaches the mean square of xf with the time constant of
+the leak. A 2-PAM x gives P = 2^29 and X is at most 2^30, so the step is at
+most twice its steady value in that time. On the test loops it is smaller.
 
 The divisor is D(n) = (P(n) >> 8) + eps, a 24-bit Q1.23 value. Because P is
 never negative and eps is at least 1, D is never below eps.
@@ -321,7 +342,8 @@ Step 1 result                                y1 = (s u1 + 2^16) >> 17, 18 bits Q
 Step 2 product                               t2 = (mn y1) >> 11, 31 bits Q1.30
 Step 2 correction                            u2 = 2^31 - t2, 31 bits
 Step 2 result                                y2 = (y1 u2 + 2^27) >> 28, 21 bits Q1.20
-Gain                                         G = mu y2 2^11, 48 bits
+Gain                                         G = mu y2 2^11, or mu y2 2^2 with
+                                             the decision source, 48 bits
 Shift                                        g = sat28((G + 2^(p-1)) >> p), or sat28(G)
                                              for p = 0
 ============================================ ===========================================
@@ -331,9 +353,10 @@ reciprocal of the middle of its interval, rounded to nearest:
 SEED[i] = round(2^17 / (129 + 2i)), which runs from 1016 down to 514.
 
 In the integer units of the registers g = mu 2^31 / D, which is
-mu / (eps + P) in the formats above, with P truncated to 2^-23. g
-saturates only when D is small (below about 2^19 for the largest mu), which happens only
-while the canceller holds after a silence.
+mu / (eps + P) in the formats above, with P truncated to 2^-23. With the
+decision source g = mu 2^22 / D, which is mu / (2^9 eps + P) with P in units
+of 2^-22. g saturates only when D is small (below about 2^19 for the largest
+mu), which happens only while the canceller holds after a silence.
 
 Step size
 ~~~~~~~~~
@@ -367,7 +390,10 @@ at the edge that ends slot 20 and held until the edge that ends slot 20 of
 frame n + 1. The error is registered in slot 34 or 40 of frame n, or in
 slot 14 of frame n + 1 for the residual source's phase-1 delta, and g(n)
 enters the multiplication in the slot after it (35, 41 or 15), all within
-the hold.
+the hold. With the decision source, the squares of xf_0(n - 1) and
+xf_1(n - 2) take slots 0 and 1 in place of x(n)^2, and their sum, shifted
+right by one, enters the leak in slot 2. Both values are complete since
+slot 31 of frame n - 1.
 
 Work counters
 -------------
