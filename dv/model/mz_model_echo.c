@@ -65,6 +65,7 @@
 #define T2_ONE 31
 #define Y2_SHIFT 28
 #define G_SCALE 11
+#define G_SCALE_FILTERED 2
 
 #define TX_ON_FULL EC_TAPS
 
@@ -229,23 +230,40 @@ uint32_t mz_model_nlms_recip(uint32_t divisor, mz_model_recip_steps *steps) {
   return r.y2;
 }
 
-uint32_t mz_model_nlms_gain(unsigned mu, uint32_t divisor) {
+static uint32_t nlms_gain_scaled(unsigned mu, uint32_t divisor, int scale) {
   mz_model_recip_steps r;
   uint64_t scaled;
   uint64_t limit = ((uint64_t)1 << GAIN_BITS) - 1u;
 
   mz_model_nlms_recip(divisor, &r);
   if (r.y2 == 0) return 0;
-  scaled = (uint64_t)(mu & MU_MAX) * r.y2 << G_SCALE;
+  scaled = (uint64_t)(mu & MU_MAX) * r.y2 << scale;
   if (r.p > 0) scaled = (scaled + ((uint64_t)1 << (r.p - 1))) >> r.p;
   return (uint32_t)(scaled > limit ? limit : scaled);
 }
 
-uint32_t mz_model_nlms_power(uint32_t power, int x, int leak_shift) {
-  int64_t target = ((int64_t)x * x) << POWER_SCALE;
+uint32_t mz_model_nlms_gain(unsigned mu, uint32_t divisor) {
+  return nlms_gain_scaled(mu, divisor, G_SCALE);
+}
+
+uint32_t mz_model_nlms_gain_filtered(unsigned mu, uint32_t divisor) {
+  return nlms_gain_scaled(mu, divisor, G_SCALE_FILTERED);
+}
+
+static uint32_t nlms_leak(uint32_t power, int64_t target, int leak_shift) {
   int64_t step = mz_model_asr64(target - (int64_t)power, leak_shift);
 
   return (uint32_t)((int64_t)power + step);
+}
+
+uint32_t mz_model_nlms_power(uint32_t power, int x, int leak_shift) {
+  return nlms_leak(power, ((int64_t)x * x) << POWER_SCALE, leak_shift);
+}
+
+uint32_t mz_model_nlms_power_filtered(uint32_t power, int xf0, int xf1,
+                                      int leak_shift) {
+  return nlms_leak(power, ((int64_t)xf0 * xf0 + (int64_t)xf1 * xf1) >> 1,
+                   leak_shift);
 }
 
 int mz_model_ec_delta(uint32_t gain, int err) {
@@ -553,9 +571,15 @@ void mz_model_rx_symbol(int pair, int state, int d1, int d0, int adc_started,
   dg_0 = front_end(m, c, d0, adc_started);
   r_0 = (int)sat_signed((int64_t)dg_0 - echo[0], RES_BITS);
 
-  /* Step control of symbol n */
+  /* Step control of symbol n, on the power of the operand the update uses */
+  source = error_source(state);
   m->tx_on = on ? (m->tx_on < TX_ON_FULL ? m->tx_on + 1 : TX_ON_FULL) : 0;
-  m->power = mz_model_nlms_power(m->power, x, c->leak_shift);
+  if (source == SOURCE_DECISION) {
+    m->power = mz_model_nlms_power_filtered(m->power, m->xf0_last,
+                                            m->xf1_older, c->leak_shift);
+  } else {
+    m->power = mz_model_nlms_power(m->power, x, c->leak_shift);
+  }
   divisor = (m->power >> DIVISOR_SHIFT) + (uint32_t)c->eps;
   if (state == STATE_ECHO_TRAIN) {
     mu_gear = gear_of(c, m->gear_count);
@@ -587,8 +611,9 @@ void mz_model_rx_symbol(int pair, int state, int d1, int d0, int adc_started,
   m->coef_sat_total += (uint32_t)coef_sats;
 
   /* g(n) and the residual deltas of symbol n */
-  m->gain = mz_model_nlms_gain((unsigned)mu, divisor);
-  source = error_source(state);
+  m->gain = source == SOURCE_DECISION
+                ? mz_model_nlms_gain_filtered((unsigned)mu, divisor)
+                : mz_model_nlms_gain((unsigned)mu, divisor);
   m->delta[0] = 0;
   m->delta[1] = 0;
   if (source == SOURCE_RESIDUAL) {

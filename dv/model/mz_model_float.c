@@ -180,14 +180,22 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
   dg0 = float_front_end(f, d0, adc_started);
   r0 = dg0 - echo0;
   f->tx_on = on ? (f->tx_on < TX_ON_FULL ? f->tx_on + 1 : TX_ON_FULL) : 0;
-  f->power += ((double)x * x * (1 << POWER_SCALE) - f->power) /
-              float_power2(f->echo.leak_shift);
+  source = error_source(state);
+  if (source == SOURCE_DECISION) {
+    f->power += ((f->xf0_last * f->xf0_last + f->xf1_older * f->xf1_older) /
+                     2 -
+                 f->power) /
+                float_power2(f->echo.leak_shift);
+  } else {
+    f->power += ((double)x * x * (1 << POWER_SCALE) - f->power) /
+                float_power2(f->echo.leak_shift);
+  }
   mu = state == STATE_ECHO_TRAIN
            ? f->echo.mu_gear[gear_of(&f->echo, f->gear_count)]
            : f->echo.mu_track;
   /* g keeps its fixed-point ceiling, which limits the first steps of a
      gear as the design does */
-  f->gain = mu * 2147483648.0 /
+  f->gain = mu * float_power2(source == SOURCE_DECISION ? 22 : 31) /
             (f->power / (1 << DIVISOR_SHIFT) + f->echo.eps);
   if (f->gain > (double)(((uint32_t)1 << GAIN_BITS) - 1u)) {
     f->gain = (double)(((uint32_t)1 << GAIN_BITS) - 1u);
@@ -245,7 +253,6 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
   }
 
   /* Decision deltas of symbol n and the filtered symbols */
-  source = error_source(state);
   f->delta[0] = 0.0;
   f->delta[1] = 0.0;
   if (source == SOURCE_RESIDUAL) {

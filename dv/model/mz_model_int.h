@@ -84,8 +84,17 @@ uint32_t mz_model_nlms_recip(uint32_t divisor, mz_model_recip_steps *steps);
 /* g = sat28(mu 2^31 / D) as the reciprocal pipeline forms it */
 uint32_t mz_model_nlms_gain(unsigned mu, uint32_t divisor);
 
+/* g = sat28(mu 2^22 / D), the gain of the decision source */
+uint32_t mz_model_nlms_gain_filtered(unsigned mu, uint32_t divisor);
+
 /* P(n) from P(n - 1), x(n) and the leak shift */
 uint32_t mz_model_nlms_power(uint32_t power, int x, int leak_shift);
+
+/* P(n) from P(n - 1), the mean square of the filtered symbols xf_0(n - 1)
+   and xf_1(n - 2) and the leak shift, in the states with the decision
+   source */
+uint32_t mz_model_nlms_power_filtered(uint32_t power, int xf0, int xf1,
+                                      int leak_shift);
 
 /* Step delta, sat24((g err + 2^19) >> 20), err in Q1.18 */
 int mz_model_ec_delta(uint32_t gain, int err);

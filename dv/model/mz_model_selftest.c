@@ -930,6 +930,69 @@ static void test_power(void) {
   check("P stays zero", r.p, 0);
 }
 
+/* Mean square of the filtered symbols in the decision states, and the gain
+   of the decision source */
+static void test_power_filtered(void) {
+  mz_model_recip_steps steps;
+  line l;
+  rx_out r;
+  uint32_t power = 0;
+  int64_t want;
+  int xf0_last = 0;
+  int xf1_last = 0;
+  int xf1_older = 0;
+  int bad_p = 0;
+  int bad_g = 0;
+  int n;
+
+  group("NLMS power of the filtered symbols, worked examples");
+  check("xf 2.0 and 0 from 0 gives 2^15",
+        mz_model_nlms_power_filtered(0, 0x1000, 0, 8), 1 << 15);
+  check("xf -16 twice from 0 gives 2^22",
+        mz_model_nlms_power_filtered(0, -32768, -32768, 8), 1 << 22);
+  check("xf -16 twice from 2^30 holds",
+        mz_model_nlms_power_filtered(1u << 30, -32768, -32768, 8), 1 << 30);
+  check("xf 1 and -1 LSB from 0 stays 0",
+        mz_model_nlms_power_filtered(0, 1, -1, 6), 0);
+  mz_model_nlms_recip(8388624u, &steps);
+  want = ((int64_t)683 * steps.y2 * 4 + ((int64_t)1 << (steps.p - 1))) >>
+         steps.p;
+  check("D 2^23+16 g of the decision source for mu 683",
+        mz_model_nlms_gain_filtered(683, 8388624), want);
+  check("one 512th of the residual source's g, within 1",
+        (int)mz_model_nlms_gain(683, 8388624) / 512 - (int)want <= 1, 1);
+
+  group("NLMS power follows the filtered symbols in DUPLEX_TRAIN");
+  mz_model_init(1);
+  mz_model_ec_set_ffe(0, 0, 3 << 18);
+  mz_model_ec_set_ffe(0, 1, -(1 << 17));
+  mz_model_ec_set_ffe(0, 4, 1 << 16);
+  line_start(&l, 0);
+  for (n = 1; n <= 400; n++) {
+    r = quiet_symbol(&l, ST_ECHO_TRAIN);
+    power = mz_model_nlms_power(power, l.x[0], 8);
+    xf1_older = xf1_last;
+    xf0_last = mz_model_ec_xf(0, 0);
+    xf1_last = mz_model_ec_xf(0, 1);
+  }
+  check("P follows x(n) in ECHO_TRAIN", r.p, (int)power);
+  for (n = 0; n < 1000; n++) {
+    r = quiet_symbol(&l, ST_DUPLEX_TRAIN);
+    power = mz_model_nlms_power_filtered(power, xf0_last, xf1_older, 8);
+    if ((uint32_t)r.p != power) bad_p++;
+    if ((uint32_t)r.g !=
+        mz_model_nlms_gain_filtered(683u, (power >> 8) + 16u)) {
+      bad_g++;
+    }
+    xf1_older = xf1_last;
+    xf0_last = mz_model_ec_xf(0, 0);
+    xf1_last = mz_model_ec_xf(0, 1);
+  }
+  check("P(n) from xf_0(n - 1) and xf_1(n - 2) in DUPLEX_TRAIN", bad_p, 0);
+  check("g(n) of the decision source from that P", bad_g, 0);
+  printf("  P %u after 1,000 DUPLEX_TRAIN symbols, g %d\n", power, r.g);
+}
+
 static void test_front_end(void) {
   line l;
   rx_out r;
@@ -1161,7 +1224,7 @@ static void test_gears(void) {
   /* Outside ECHO_TRAIN the tracking mu, and GEAR shows 0 */
   r = quiet_symbol(&l, ST_DUPLEX_TRAIN);
   check("tracking mu in DUPLEX_TRAIN", (uint32_t)r.g,
-        mz_model_nlms_gain(777u, ((uint32_t)r.p >> 8) + 300u));
+        mz_model_nlms_gain_filtered(777u, ((uint32_t)r.p >> 8) + 300u));
   r = quiet_symbol(&l, ST_DUPLEX_TRAIN);
   check("GEAR 0 and DECISION after a DUPLEX_TRAIN symbol",
         mz_model_ec_status(0) & 7, 4);
@@ -3007,6 +3070,7 @@ int main(void) {
   test_bad_calls();
   test_reciprocal();
   test_power();
+  test_power_filtered();
   test_front_end();
   test_echo_training();
   test_tx_on_hold();
