@@ -552,7 +552,7 @@ Offset      Name                       Access Fields (range, reset)
 ``0x124``   ``NLMS_GEAR_LEN0``         RW     Staged. Bits 19:0, symbols (4096)
 ``0x128``   ``NLMS_GEAR_LEN1``         RW     Staged. Bits 19:0 (4096)
 ``0x12C``   ``NLMS_GEAR_LEN2``         RW     Staged. Bits 19:0 (8192)
-``0x130``   ``NLMS_P``                 RO     P(n), Q1.31
+``0x130``   ``NLMS_P``                 RO     P(n), Q1.31, or LSB 2^-22 with the decision source
 ``0x134``   ``NLMS_G``                 RO     Bits 27:0, g(n), LSB 2^-32
 ``0x140``   ``RX_GAIN``                RW     Bits 15:0, Q3.13 (0x2000). In force from the next
                                               frame boundary.
