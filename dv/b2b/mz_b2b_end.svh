@@ -133,6 +133,7 @@ class mz_b2b_end;
   bit mse_on;
   real mse_design;
   real mse_float;
+  real mse_model;
   longint unsigned mse_symbols;
   real mon_float;
   bit erle_on;
@@ -810,6 +811,7 @@ class mz_b2b_end;
       if (mse_on) begin
         mse_design += e_design * e_design;
         mse_float += e_float * e_float;
+        mse_model += (real'(model_e_fixed) / B2B_SLICER_ONE) ** 2;
         mse_symbols++;
       end
       if (power_on) begin
@@ -882,6 +884,7 @@ class mz_b2b_end;
     mse_on = 1;
     mse_design = 0.0;
     mse_float = 0.0;
+    mse_model = 0.0;
     mse_symbols = 0;
   endfunction
 
@@ -907,6 +910,11 @@ class mz_b2b_end;
   function real mse_design_db();
     if (mse_symbols == 0) return 999.0;
     return b2b_db(mse_design / mse_symbols);
+  endfunction
+
+  function real mse_model_db();
+    if (mse_symbols == 0) return 999.0;
+    return b2b_db(mse_model / mse_symbols);
   endfunction
 
   function real mse_float_db();

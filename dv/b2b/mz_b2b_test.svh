@@ -460,6 +460,12 @@ virtual class mz_b2b_test;
                 model,
                 e.mse_symbols
                 ));
+        if (e.model_pair >= 0) begin
+          tb_info(
+              $sformatf(
+              "%s: %s slicer MSE of the fixed-point model %.2f dB", e.label, what, e.mse_model_db()
+              ));
+        end
         check(e.mse_symbols > 0, $sformatf("%s: no %s symbols measured", e.label, what));
         check(measured - model <= B2B_MSE_TOLERANCE_DB && model - measured <= B2B_MSE_TOLERANCE_DB,
               $sformatf(
