@@ -41,12 +41,17 @@ Test                        Stimulus, expected and seen
                             that frame and is zero from the next. The transmitter
                             learns that the next symbol is not a DATA symbol only at
                             the boundary itself.
-``b2b_duplex_short``        Manual bring-up on the short loop with NEXT. Expected: the
-                            full-duplex ERLE stays near the training ERLE. Seen: it
-                            falls from 43 to 48 dB at the end of echo training to 14
-                            to 16 dB in DUPLEX_TRAIN on every pair, and slave pair 0
-                            misconverges (slicer MSE -12 dB). The design equals the
-                            model.
+``b2b_duplex_short``        Manual bring-up on the short loop. Expected: the
+                            full-duplex ERLE stays near the training ERLE. Seen
+                            before the step control was normalized by the filtered
+                            symbols: 14 to 16 dB after 43 to 48 dB at the end of echo
+                            training on every pair, and slave pair 0 at a slicer MSE
+                            of -12 dB, the design equal to the model. Seen since: the
+                            design differs from the model from the first
+                            DUPLEX_TRAIN symbol (P and g, see below), and the model's
+                            own run keeps 35 and 20 dB on pair 0 of the master and
+                            the slave, because the timing loop moves the sampling
+                            phase after echo training (see the weaknesses).
 ``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Seen:
                             training converges on seven of eight pairs, but in DATA
                             the slicer MSE is -28.8 dB on every pair, the MSE of a
@@ -61,9 +66,22 @@ Test                        Stimulus, expected and seen
                             the one comparison in which the design and the model
                             part. Not yet traced.
 ``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
-``b2b_duplex_medium``       limit (1,211,291 on master pair 0) and the DUPLEX_TRAIN
-                            slicer MSE is about -2 dB against 5 dB of the
-                            floating-point model.
+``b2b_duplex_medium``       limit (1,211,291 on master pair 0). Before the step
+                            control was normalized by the filtered symbols, the
+                            decision update diverged (full-duplex ERLE -13 dB, slicer
+                            MSE -2 dB against 5 dB of the floating-point model). Since,
+                            it no longer diverges, and the design differs from the
+                            model from the first DUPLEX_TRAIN symbol. The timing loop
+                            has no good stable phase on this loop (see the
+                            weaknesses).
+``rx_decision_echo``        Expected: P and g of the step control equal to the model
+                            in DUPLEX_TRAIN. Seen: the design still forms P from x
+                            there (P 0x20000000 against 0x1fe00701 in frame 6107).
+                            Every test that runs a pair with the transmitter on in
+                            DUPLEX_TRAIN, DFE_EXPORT, SWITCHOVER or DATA is expected
+                            to fail in the same way until the step control follows
+                            the echo canceller specification. Only this one was
+                            run.
 ``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
                             frame 14,364, and one pair differs from the model in y
                             and e from about symbol 14,500.
@@ -161,6 +179,34 @@ Link and back-to-back testbench
   residuals, so a fault of their front end or echo canceller is not found.
 - Echo training in the back-to-back tests is shortened to 3,000 to 6,000
   symbols, below the 30,000 of the ERLE target.
+- The timing detector works on y(n), after the feedback sum, which has
+  removed the postcursor, so the loop settles where the precursor at y
+  vanishes. Measured on the model with the sampling phase held at eight
+  values, the only stable phase on the short loop lies at the edge where
+  the eye closes (slicer MSE -12 dB one eighth of a symbol away from -22 dB),
+  which is where slave pair 0 of ``b2b_duplex_short`` ends, and on the medium
+  loop it is the phase with the worst MSE (-12 dB against -18 dB). The loop
+  also moves the phase after the echo canceller was trained, most in the
+  slave's FAR_TRAIN after its final ECHO_TRAIN (0.08 symbol on the short
+  loop), which alone lowers the ERLE from 46 to 18 dB with the canceller
+  frozen. With the phase held, the full-duplex ERLE of the model stays at
+  35 to 41 dB on the short and medium loops. None of twelve settings of
+  ``RX_TIMING.KP`` (8 to 12), ``KI`` and ``I_EN`` tried on the model removes
+  this.
+- With the decision source normalized, its update in DUPLEX_TRAIN settles
+  where the residual echo is a few percent of the slicer error, so the
+  full-duplex ERLE follows the slicer MSE of training (-25 dB on the short
+  loop) and stays below the test's limit of 1 dB under the training ERLE
+  even with the phase held.
+- The normalized decision update is below half a coefficient LSB for small
+  errors: on the medium loop for an error below about -37 dB, on the long
+  loop earlier, so the canceller holds there instead of following. The
+  model's self-test shows the fixed-point chain 0.42 dB from the
+  floating-point chain on its synthetic loop at -66 dB, against 0.35 dB
+  before.
+- On the long loop the reference tap is clipped to 32, so xf reaches the
+  limit of its format (Q4.11) already with 2-PAM symbols and saturates in
+  DATA.
 - The specification gives no figure for phase wander. The data tests use
   4,096 (1/16 symbol) peak to peak over 3,000 DATA symbols.
 - b_1 of the postcursor loop is compared with the models, not with the
