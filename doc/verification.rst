@@ -609,8 +609,11 @@ y(n), a(n) and e(n) at ``tcs_rx_dec``, the filtered symbols at
 ``rx_ec_xf`` and ``pll_phase_o`` with the model in every frame from
 SILENCE on, and counts each. The model's floating-point receive chain runs
 beside it on the same samples and the model's x(n), and it is the reference
-of the MSE checks for these ends. The full-duplex ERLE of the model's
-residuals is formed in the same way as the design's.
+of the MSE checks for these ends. The fixed-point model's own slicer MSE is
+printed beside both. The full-duplex ERLE of the model's residuals is formed
+in the same way as the design's. Note that the channel samples every end at
+the design's phase word, so once the design and the model part, the model's
+figures are those of the model on the design's sampling instants.
 
 For pairs 2 and 3 the reference of the MSE checks is a floating-point
 equalizer of the testbench (``dv/b2b/mz_b2b_float.c``): the 32-tap T/2

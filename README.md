@@ -84,10 +84,13 @@ What is built and tested:
 Back to back, both chips train from IDLE through the export handshake to
 DATA on the short loop in step with the model, also with a lost export
 frame, and a rate change at one DATA index keeps every decoded beat equal
-to the model's. The link does not yet carry data, because the echo
-cancellation collapses in full-duplex training, in the design and the model
-alike, so the data-mode acceptance figures are not yet measured. On the
-long loop the design and the model part at symbol 65. `doc/known_issues.rst`
+to the model's. The link does not yet carry data, so the data-mode
+acceptance figures are not yet measured. The decision-driven echo update is
+now normalized by the power of the filtered symbols in the specification and
+the model, but not yet in the design, which still loses the echo
+cancellation in full-duplex training. The timing loop still moves the
+sampling phase after echo training and settles at a poor phase. On the long
+loop the design and the model part at symbol 65. `doc/known_issues.rst`
 lists everything that is missing or weak.
 
 ## Using it
