@@ -452,9 +452,9 @@ no updates. In the rest of the frame in which a pair reset is requested, the
 pass counts nothing and whatever it writes is overwritten by the clearing
 pass.
 
-While a pair is in reset, F, P, g, both delta registers, the gear counter,
-the work counters and the saturation counters take their reset values of
-zero.
+While a pair is in reset, F, P, g, both delta registers, the step
+control's copies of xf_0(n - 1) and xf_1(n - 2), the gear counter, the work
+counters and the saturation counters take their reset values of zero.
 
 Reduced builds
 --------------
