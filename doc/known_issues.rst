@@ -24,13 +24,16 @@ Tests that fail
 
 These tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing. On the short loop the back-to-back tests agree with the
+failing. Before the decision source was normalized by the filtered
+symbols, the back-to-back tests on the short loop agreed with the
 fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
 and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failures of ``b2b_duplex_short`` and
-``b2b_data_short`` lie in the link itself: the model fails in the same
-way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate`` and ``b2b_postcursor`` pass.
+``b2b_data_short`` lay in the link itself. Until the step control follows
+the echo canceller specification, every test that reaches DUPLEX_TRAIN,
+DFE_EXPORT, SWITCHOVER or DATA differs from the model from that state on.
+The back-to-back tests were not run again except ``b2b_duplex_short`` and
+``b2b_duplex_medium``.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -74,14 +77,22 @@ Test                        Stimulus, expected and seen
                             model from the first DUPLEX_TRAIN symbol. The timing loop
                             has no good stable phase on this loop (see the
                             weaknesses).
-``rx_decision_echo``        Expected: P and g of the step control equal to the model
-                            in DUPLEX_TRAIN. Seen: the design still forms P from x
-                            there (P 0x20000000 against 0x1fe00701 in frame 6107).
-                            Every test that runs a pair with the transmitter on in
-                            DUPLEX_TRAIN, DFE_EXPORT, SWITCHOVER or DATA is expected
-                            to fail in the same way until the step control follows
-                            the echo canceller specification. Only this one was
-                            run.
+Top-level tests in the      Every top-level test that runs a pair in DUPLEX_TRAIN,
+decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
+                            ``apb_regs``, ``coef_resets``, ``dac_underflow_align``,
+                            ``fifo_rate_offset``, ``los_ref_move``,
+                            ``pll_ref_failover``, ``reset_mid_traffic``,
+                            ``rx_commit_index``, ``rx_decision_echo``,
+                            ``rx_path_metrics``, ``rx_payload_backpressure``,
+                            ``rx_snapshot_loops``, ``seq_erle``, ``tx_bank_swap``,
+                            ``tx_data_index``, ``tx_long_jitter``,
+                            ``tx_modulo_boundary``, ``tx_pam_all``,
+                            ``tx_training_export`` and ``tx_underrun`` (seed 1, each
+                            run once). Expected: P and g equal to the model. Seen: the
+                            design still forms P from x and g with mu 2^31 / D there,
+                            for example g saturated against 0xaac0000 of the model at
+                            P = 0, and P 0x20000000 against 0x1fe00701 in the first
+                            DUPLEX_TRAIN frame of ``rx_decision_echo``.
 ``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
                             frame 14,364, and one pair differs from the model in y
                             and e from about symbol 14,500.
