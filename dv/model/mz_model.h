@@ -101,7 +101,8 @@ int mz_model_export_crc(int pair);
  *                zero if symbol n - 1 has no error source, where the design
  *                leaves the register value open
  *   g            g(n), written at the end of slot 20 of frame n
- *   p            P(n), bit pattern of the unsigned Q1.31 value
+ *   p            P(n), bit pattern of the unsigned Q1.31 value, LSB 2^-22
+ *                in a state with the decision source
  *   products     products of pass n (768)
  *   updates      updates written by pass n (768, 0, or fewer by the
  *                coefficients replaced by writes)
