@@ -43,22 +43,24 @@ module mz_ec_formal
   nlms_ec_step_t nlms_step;
   nlms_ec_step_t ec_step;
   logic [TX_ON_W-1:0] tx_on;
+  logic decision_now;
 
   mz_nlms_delta u_nlms_delta (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .frame_i   (frame),
-      .in_reset_i(ctl_cfg_i.in_reset),
-      .state_i   (ctl_cfg_i.state),
-      .freeze_i  (cfg_i.freeze),
-      .guard_i   (cfg_i.guard),
-      .snap_ec_i (cfg_i.snap_ec),
-      .sym_on_i  (sym_i.on),
-      .gain_i    (gain_i),
-      .residual_i(residual_i),
-      .err_i     (err_i),
-      .step_o    (nlms_step),
-      .tx_on_o   (tx_on)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_i       (frame),
+      .in_reset_i    (ctl_cfg_i.in_reset),
+      .state_i       (ctl_cfg_i.state),
+      .freeze_i      (cfg_i.freeze),
+      .guard_i       (cfg_i.guard),
+      .snap_ec_i     (cfg_i.snap_ec),
+      .sym_on_i      (sym_i.on),
+      .gain_i        (gain_i),
+      .residual_i    (residual_i),
+      .err_i         (err_i),
+      .step_o        (nlms_step),
+      .decision_now_o(decision_now),
+      .tx_on_o       (tx_on)
   );
 
   // Replace the delta value by a free one, which covers every value the
@@ -71,6 +73,7 @@ module mz_ec_formal
   ec_echo_t  echo;
   ec_count_t count;
   coef_rsp_t coef_rsp;
+  ec_xf_t    pass_xf;
 
   mz_ec #(
       .LANES(LANES)
@@ -85,6 +88,7 @@ module mz_ec_formal
       .step_i    (ec_step),
       .echo_o    (echo),
       .count_o   (count),
+      .pass_xf_o (pass_xf),
       .coef_req_i(coef_req_i),
       .coef_rsp_o(coef_rsp)
   );
@@ -92,7 +96,7 @@ module mz_ec_formal
   // Tie off the outputs that no property reads
   logic unused_outputs;
 
-  assign unused_outputs = ^{frame_count, tx_on, echo, count, coef_rsp};
+  assign unused_outputs = ^{frame_count, tx_on, decision_now, echo, count, coef_rsp, pass_xf};
 
 endmodule
 

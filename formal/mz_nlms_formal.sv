@@ -8,7 +8,8 @@ module mz_nlms_formal
     input adapt_cfg_t   cfg_i,
     input tx_sym_t      sym_i,
     input rx_residual_t residual_i,
-    input tcs_err_t     err_i
+    input tcs_err_t     err_i,
+    input ec_xf_t       pass_xf_i
 );
 
   // Start every trace in reset
@@ -45,6 +46,7 @@ module mz_nlms_formal
       .sym_i     (sym_i),
       .residual_i(residual_i),
       .err_i     (err_i),
+      .pass_xf_i (pass_xf_i),
       .step_o    (step),
       .status_o  (status)
   );

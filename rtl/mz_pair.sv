@@ -45,29 +45,30 @@ module mz_pair
     output phase_t       pll_phase_o
 );
 
-  tx_sym_t                        tx_shp_sym;
-  dac_wr_t                        shp_dac_wr;
-  adc_rd_t                        adc_rx_rd;
-  ec_echo_t                       ec_rx_echo;
-  rx_residual_t                   rx_nlms_residual;
-  nlms_ec_step_t                  nlms_ec_step;
-  rx_xf_t                         rx_ec_xf;
-  rx_z_t                          rx_tcs_z;
-  tcs_dec_t                       tcs_rx_dec;
-  tcs_err_t                       tcs_nlms_err;
-  pre_wr_t                        tcs_tx_pre_wr;
-  pre_coef_t     [DFE_TAPS-1:0]   tcs_tx_dfe_export;
-  ec_count_t                      ec_ctl_count;
-  nlms_status_t                   nlms_ctl_status;
-  logic                           tx_ctl_underrun;
-  logic                           tx_ctl_ack_sent;
-  logic                           tcs_ctl_overrun;
-  logic                           dac_ctl_under;
-  logic                           adc_ctl_over;
-  logic                           adc_ctl_under;
-  logic                           dac_ctl_started;
-  logic                           adc_ctl_started;
-  logic                           ec_ctl_saturation;
+  tx_sym_t                      tx_shp_sym;
+  dac_wr_t                      shp_dac_wr;
+  adc_rd_t                      adc_rx_rd;
+  ec_echo_t                     ec_rx_echo;
+  rx_residual_t                 rx_nlms_residual;
+  nlms_ec_step_t                nlms_ec_step;
+  rx_xf_t                       rx_ec_xf;
+  ec_xf_t                       ec_nlms_xf;
+  rx_z_t                        rx_tcs_z;
+  tcs_dec_t                     tcs_rx_dec;
+  tcs_err_t                     tcs_nlms_err;
+  pre_wr_t                      tcs_tx_pre_wr;
+  pre_coef_t     [DFE_TAPS-1:0] tcs_tx_dfe_export;
+  ec_count_t                    ec_ctl_count;
+  nlms_status_t                 nlms_ctl_status;
+  logic                         tx_ctl_underrun;
+  logic                         tx_ctl_ack_sent;
+  logic                         tcs_ctl_overrun;
+  logic                         dac_ctl_under;
+  logic                         adc_ctl_over;
+  logic                         adc_ctl_under;
+  logic                         dac_ctl_started;
+  logic                         adc_ctl_started;
+  logic                         ec_ctl_saturation;
 
   mz_tx u_tx (
       .clk_i          (clk_i),
@@ -137,6 +138,7 @@ module mz_pair
       .step_i    (nlms_ec_step),
       .echo_o    (ec_rx_echo),
       .count_o   (ec_ctl_count),
+      .pass_xf_o (ec_nlms_xf),
       .coef_req_i(coef_req_i),
       .coef_rsp_o(ec_coef_rsp_o)
   );
@@ -149,6 +151,7 @@ module mz_pair
       .cfg_i     (adapt_cfg_i),
       .sym_i     (tx_shp_sym),
       .residual_i(rx_nlms_residual),
+      .pass_xf_i (ec_nlms_xf),
       .err_i     (tcs_nlms_err),
       .step_o    (nlms_ec_step),
       .status_o  (nlms_ctl_status)
@@ -200,10 +203,10 @@ module mz_pair
   // Gather status and events for the control unit
   assign fifo_status_o.dac_started = dac_ctl_started;
   assign fifo_status_o.adc_started = adc_ctl_started;
-  assign ec_count_o    = ec_ctl_count;
+  assign ec_count_o = ec_ctl_count;
   assign nlms_status_o = nlms_ctl_status;
-  assign residual_o    = rx_nlms_residual;
-  assign err_o         = tcs_nlms_err;
+  assign residual_o = rx_nlms_residual;
+  assign err_o = tcs_nlms_err;
 
   assign ec_ctl_saturation = ec_ctl_count.valid &
                              ((ec_ctl_count.acc_sat != '0) | (ec_ctl_count.coef_sat != '0));

@@ -212,6 +212,13 @@ package mz_pkg;
     xf_t  xf1;
   } rx_xf_t;
 
+  // Echo canceller to step control, the filtered symbols that the pass of
+  // frame n shifts in, xf_0(n-1) and xf_1(n-2)
+  typedef struct packed {
+    xf_t xf0;
+    xf_t xf1;
+  } ec_xf_t;
+
   // Step control to echo canceller; update and decision hold for the pass
   // that the phase-0 load starts
   typedef struct packed {

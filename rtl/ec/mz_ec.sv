@@ -14,6 +14,7 @@ module mz_ec
     input  nlms_ec_step_t step_i,
     output ec_echo_t      echo_o,
     output ec_count_t     count_o,
+    output ec_xf_t        pass_xf_o,
     input  coef_req_t     coef_req_i,
     output coef_rsp_t     coef_rsp_o
 );
@@ -186,6 +187,9 @@ module mz_ec
       xf1_new_q <= in_reset ? '0 : xf1_mid_q;
     end
   end
+
+  assign pass_xf_o.xf0 = xf0_new_q;
+  assign pass_xf_o.xf1 = xf1_new_q;
 
   // Read row t in slot t
   row_ctl_t row_ctl_s0_d;

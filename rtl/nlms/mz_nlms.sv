@@ -9,6 +9,7 @@ module mz_nlms
     input  adapt_cfg_t    cfg_i,
     input  tx_sym_t       sym_i,
     input  rx_residual_t  residual_i,
+    input  ec_xf_t        pass_xf_i,
     input  tcs_err_t      err_i,
     output nlms_ec_step_t step_o,
     output nlms_status_t  status_o
@@ -27,9 +28,10 @@ module mz_nlms
 
   assign in_reset = ctl_cfg_i.in_reset;
 
-  // Track P(n) and form D(n)
+  // Track P(n) and form D(n). The state of frame n chooses the operand.
   logic [POWER_W-1:0] nlms_power;
   logic [  DIV_W-1:0] nlms_divisor;
+  logic               nlms_decision_now;
 
   mz_nlms_power #(
       .DIV_W(DIV_W)
@@ -39,6 +41,8 @@ module mz_nlms
       .slot_i      (frame_i.slot),
       .in_reset_i  (in_reset),
       .sym_x_i     (sym_i.x),
+      .decision_i  (nlms_decision_now),
+      .pass_xf_i   (pass_xf_i),
       .leak_shift_i(cfg_i.leak_shift),
       .eps_i       (cfg_i.eps),
       .power_o     (nlms_power),
@@ -76,6 +80,7 @@ module mz_nlms
       .in_reset_i(in_reset),
       .divisor_i (nlms_divisor),
       .mu_i      (nlms_mu),
+      .decision_i(nlms_decision_now),
       .gain_o    (nlms_gain)
   );
 
@@ -83,20 +88,21 @@ module mz_nlms
   tx_on_t nlms_tx_on;
 
   mz_nlms_delta u_delta (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .frame_i   (frame_i),
-      .in_reset_i(in_reset),
-      .state_i   (ctl_cfg_i.state),
-      .freeze_i  (cfg_i.freeze),
-      .guard_i   (cfg_i.guard),
-      .snap_ec_i (cfg_i.snap_ec),
-      .sym_on_i  (sym_i.on),
-      .gain_i    (nlms_gain),
-      .residual_i(residual_i),
-      .err_i     (err_i),
-      .step_o    (nlms_step),
-      .tx_on_o   (nlms_tx_on)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_i       (frame_i),
+      .in_reset_i    (in_reset),
+      .state_i       (ctl_cfg_i.state),
+      .freeze_i      (cfg_i.freeze),
+      .guard_i       (cfg_i.guard),
+      .snap_ec_i     (cfg_i.snap_ec),
+      .sym_on_i      (sym_i.on),
+      .gain_i        (nlms_gain),
+      .residual_i    (residual_i),
+      .err_i         (err_i),
+      .step_o        (nlms_step),
+      .decision_now_o(nlms_decision_now),
+      .tx_on_o       (nlms_tx_on)
   );
 
   assign step_o = nlms_step;

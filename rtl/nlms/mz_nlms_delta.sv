@@ -15,6 +15,7 @@ module mz_nlms_delta
     input  rx_residual_t                residual_i,
     input  tcs_err_t                    err_i,
     output nlms_ec_step_t               step_o,
+    output logic                        decision_now_o,
     output logic          [TX_ON_W-1:0] tx_on_o
 );
 
@@ -96,6 +97,8 @@ module mz_nlms_delta
       default: source = SRC_NONE;
     endcase
   end
+
+  assign decision_now_o = (source == SRC_DECISION);
 
   // Count the symbols sent with the transmitter on, F(n)
   tx_on_t tx_on_q;

@@ -4,15 +4,17 @@ module mz_nlms_power
 #(
     parameter int unsigned DIV_W = 24
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  slot_t               slot_i,
-    input  logic                in_reset_i,
-    input  sym_t                sym_x_i,
-    input  logic  [ LEAK_W-1:0] leak_shift_i,
-    input  logic  [  EPS_W-1:0] eps_i,
-    output logic  [POWER_W-1:0] power_o,
-    output logic  [  DIV_W-1:0] divisor_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  slot_t                slot_i,
+    input  logic                 in_reset_i,
+    input  sym_t                 sym_x_i,
+    input  logic                 decision_i,
+    input  ec_xf_t               pass_xf_i,
+    input  logic   [ LEAK_W-1:0] leak_shift_i,
+    input  logic   [  EPS_W-1:0] eps_i,
+    output logic   [POWER_W-1:0] power_o,
+    output logic   [  DIV_W-1:0] divisor_o
 );
 
   localparam int unsigned PROD_W = 2 * SYM_W;
@@ -20,6 +22,8 @@ module mz_nlms_power
   localparam int unsigned SQUARE_SHIFT = POWER_W - SQUARE_W;
   localparam int unsigned DIFF_W = POWER_W + 1;
   localparam int unsigned POWER_DROP = POWER_W - DIV_W;
+  localparam int unsigned XF_PROD_W = 2 * XF_W;
+  localparam int unsigned XF_SQUARE_W = XF_PROD_W - 1;
 
   localparam slot_t SQUARE_PART_SLOT = slot_t'(0);
   localparam slot_t SQUARE_JOIN_SLOT = slot_t'(1);
@@ -56,10 +60,12 @@ module mz_nlms_power
     end
   end
 
-  // Square x(n) in slots 0 and 1
-  logic [PROD_W-1:0] square_prod;
-  logic              square_part_en;
-  logic              square_join_en;
+  // Square x(n), xf_0(n-1) and xf_1(n-2) in slots 0 and 1
+  logic [   PROD_W-1:0] square_prod;
+  logic [XF_PROD_W-1:0] xf0_square_prod;
+  logic [XF_PROD_W-1:0] xf1_square_prod;
+  logic                 square_part_en;
+  logic                 square_join_en;
 
   assign square_part_en = square_part_q;
   assign square_join_en = square_join_q;
@@ -80,23 +86,69 @@ module mz_nlms_power
       .prod_o   (square_prod)
   );
 
+  mz_nlms_mul #(
+      .A_W     (XF_W),
+      .B_W     (XF_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b1),
+      .PROD_W  (XF_PROD_W)
+  ) u_xf0_square (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .part_en_i(square_part_en),
+      .join_en_i(square_join_en),
+      .a_i      (pass_xf_i.xf0),
+      .b_i      (pass_xf_i.xf0),
+      .prod_o   (xf0_square_prod)
+  );
+
+  mz_nlms_mul #(
+      .A_W     (XF_W),
+      .B_W     (XF_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b1),
+      .PROD_W  (XF_PROD_W)
+  ) u_xf1_square (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .part_en_i(square_part_en),
+      .join_en_i(square_join_en),
+      .a_i      (pass_xf_i.xf1),
+      .b_i      (pass_xf_i.xf1),
+      .prod_o   (xf1_square_prod)
+  );
+
+  // Take the mean square of the filtered symbols with the decision source.
+  // Each square is at most 2^30, so the halved sum fits P.
+  logic   [XF_SQUARE_W:0] xf_square_sum;
+  power_t                 power_target;
+
+  assign xf_square_sum = {1'b0, xf0_square_prod[XF_SQUARE_W-1:0]} +
+                         {1'b0, xf1_square_prod[XF_SQUARE_W-1:0]};
+  assign power_target = decision_i ? power_t'(xf_square_sum[XF_SQUARE_W:1]) :
+                                     {square_prod[SQUARE_W-1:0], SQUARE_SHIFT'(0)};
+
   // Move P toward X. The shift rounds down, so P never passes X.
   power_t power_q;
-  power_t power_target;
   diff_t  power_diff;
   diff_t  power_step;
   power_t power_d;
   logic   power_en;
   logic   unused_signs;
 
-  assign power_target = {square_prod[SQUARE_W-1:0], SQUARE_SHIFT'(0)};
   assign power_diff = diff_t'({1'b0, power_target}) - diff_t'({1'b0, power_q});
   assign power_step = power_diff >>> leak_shift_i;
   assign power_en = in_reset_i | power_slot_q;
   assign power_d = in_reset_i ? '0 : power_q + power_t'(power_step);
 
-  // Drop the signs of the square and the step, the sum stays in [0, 2^31]
-  assign unused_signs = square_prod[PROD_W-1] ^ power_step[DIFF_W-1];
+  // Drop the signs of the squares and the step, the sum stays in [0, 2^31]
+  assign unused_signs = ^{
+    square_prod[PROD_W-1],
+    xf0_square_prod[XF_PROD_W-1],
+    xf1_square_prod[XF_PROD_W-1],
+    xf_square_sum[0],
+    power_step[DIFF_W-1]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -10,6 +10,7 @@ module mz_nlms_recip
     input  logic               in_reset_i,
     input  logic  [ DIV_W-1:0] divisor_i,
     input  logic  [  MU_W-1:0] mu_i,
+    input  logic               decision_i,
     output logic  [GAIN_W-1:0] gain_o
 );
 
@@ -32,6 +33,8 @@ module mz_nlms_recip
   localparam int unsigned Y2_W = 21;
   localparam int unsigned MUY2_W = MU_W + Y2_W;
   localparam int unsigned GAIN_SHIFT = 11;
+  localparam int unsigned DECISION_GAIN_SHIFT = 2;
+  localparam int unsigned DECISION_DROP = GAIN_SHIFT - DECISION_GAIN_SHIFT;
   localparam int unsigned FULL_W = MUY2_W + GAIN_SHIFT;
   localparam int unsigned SHIFTED_W = FULL_W + 1;
   localparam int unsigned MUL_A_W = T2_W;
@@ -291,10 +294,12 @@ module mz_nlms_recip
     end
   end
 
-  // Gain G = mu y2 2^11
+  // Gain G = mu y2 2^11, or mu y2 2^2 with the decision source, whose P
+  // has an LSB of 2^-22 in place of 2^-31
   full_t full;
 
-  assign full = {mul_prod[MUY2_W-1:0], GAIN_SHIFT'(0)};
+  assign full = decision_i ? {DECISION_DROP'(0), mul_prod[MUY2_W-1:0], DECISION_GAIN_SHIFT'(0)} :
+                             {mul_prod[MUY2_W-1:0], GAIN_SHIFT'(0)};
 
   // Shift by p with rounding and saturate in slot 20. The bit shifted out
   // last is the rounding bit, so (G + 2^(p-1)) >> p needs no wide adder.

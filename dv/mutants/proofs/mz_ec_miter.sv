@@ -47,6 +47,8 @@ module mz_ec_miter
   ec_count_t gate_count;
   coef_rsp_t gold_rsp;
   coef_rsp_t gate_rsp;
+  ec_xf_t    gold_pass_xf;
+  ec_xf_t    gate_pass_xf;
 
   mz_ec #(
       .LANES(LANES)
@@ -61,6 +63,7 @@ module mz_ec_miter
       .step_i    (step_i),
       .echo_o    (gold_echo),
       .count_o   (gold_count),
+      .pass_xf_o (gold_pass_xf),
       .coef_req_i(coef_req_i),
       .coef_rsp_o(gold_rsp)
   );
@@ -78,6 +81,7 @@ module mz_ec_miter
       .step_i    (step_i),
       .echo_o    (gate_echo),
       .count_o   (gate_count),
+      .pass_xf_o (gate_pass_xf),
       .coef_req_i(coef_req_i),
       .coef_rsp_o(gate_rsp)
   );
@@ -147,6 +151,7 @@ module mz_ec_miter
   logic same_updates;
 
   assign same_ports = (gold_echo == gate_echo) && (gold_rsp == gate_rsp) &&
+      (gold_pass_xf == gate_pass_xf) &&
       (gold_count.valid == gate_count.valid) && (gold_count.products == gate_count.products) &&
       (gold_count.acc_sat == gate_count.acc_sat) && (gold_count.coef_sat == gate_count.coef_sat);
   assign same_ram = (u_gold.ram_rd_addr == u_gate.ram_rd_addr) &&

@@ -58,39 +58,43 @@ module mz_rx_miter
   nlms_ec_step_t               gate_step;
   logic          [TX_ON_W-1:0] gold_tx_on;
   logic          [TX_ON_W-1:0] gate_tx_on;
+  logic                        gold_decision_now;
+  logic                        gate_decision_now;
 
   mz_nlms_delta u_gold_delta (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .frame_i   (frame),
-      .in_reset_i(in_reset_i),
-      .state_i   (state_i),
-      .freeze_i  (cfg_i.freeze),
-      .guard_i   (cfg_i.guard),
-      .snap_ec_i (cfg_i.snap_ec),
-      .sym_on_i  (sym_on_i),
-      .gain_i    (gain_i),
-      .residual_i(gold_residual),
-      .err_i     (err_i),
-      .step_o    (gold_step),
-      .tx_on_o   (gold_tx_on)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_i       (frame),
+      .in_reset_i    (in_reset_i),
+      .state_i       (state_i),
+      .freeze_i      (cfg_i.freeze),
+      .guard_i       (cfg_i.guard),
+      .snap_ec_i     (cfg_i.snap_ec),
+      .sym_on_i      (sym_on_i),
+      .gain_i        (gain_i),
+      .residual_i    (gold_residual),
+      .err_i         (err_i),
+      .step_o        (gold_step),
+      .decision_now_o(gold_decision_now),
+      .tx_on_o       (gold_tx_on)
   );
 
   mz_nlms_delta u_gate_delta (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .frame_i   (frame),
-      .in_reset_i(in_reset_i),
-      .state_i   (state_i),
-      .freeze_i  (cfg_i.freeze),
-      .guard_i   (cfg_i.guard),
-      .snap_ec_i (cfg_i.snap_ec),
-      .sym_on_i  (sym_on_i),
-      .gain_i    (gain_i),
-      .residual_i(gate_residual),
-      .err_i     (err_i),
-      .step_o    (gate_step),
-      .tx_on_o   (gate_tx_on)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_i       (frame),
+      .in_reset_i    (in_reset_i),
+      .state_i       (state_i),
+      .freeze_i      (cfg_i.freeze),
+      .guard_i       (cfg_i.guard),
+      .snap_ec_i     (cfg_i.snap_ec),
+      .sym_on_i      (sym_on_i),
+      .gain_i        (gain_i),
+      .residual_i    (gate_residual),
+      .err_i         (err_i),
+      .step_o        (gate_step),
+      .decision_now_o(gate_decision_now),
+      .tx_on_o       (gate_tx_on)
   );
 
   // Compare the residual port but its residual field in every cycle, and the
@@ -100,7 +104,8 @@ module mz_rx_miter
 
   assign same_port = (gold_residual.valid == gate_residual.valid) &&
       (gold_residual.phase == gate_residual.phase) && (gold_residual.dg == gate_residual.dg);
-  assign same_step = (gold_step == gate_step) && (gold_tx_on == gate_tx_on);
+  assign same_step = (gold_step == gate_step) && (gold_tx_on == gate_tx_on) &&
+      (gold_decision_now == gate_decision_now);
 
   always_comb begin
     assert (same_port && same_step);

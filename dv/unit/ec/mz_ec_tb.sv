@@ -20,6 +20,12 @@ module mz_ec_tb;
 
   mz_ec_tb_if tb_if (.clk_i(clk_i));
 
+  // The step control's copy of the filtered symbols is not checked here
+  ec_xf_t pass_xf;
+  logic   unused_pass_xf;
+
+  assign unused_pass_xf = ^pass_xf;
+
   mz_ec #(
       .LANES(LANES)
   ) dut (
@@ -33,6 +39,7 @@ module mz_ec_tb;
       .step_i    (tb_if.step_i),
       .echo_o    (tb_if.echo_o),
       .count_o   (tb_if.count_o),
+      .pass_xf_o (pass_xf),
       .coef_req_i(tb_if.coef_req_i),
       .coef_rsp_o(tb_if.coef_rsp_o)
   );
