@@ -140,6 +140,7 @@ module mz_rx_formal
       .dec_i     (dec_bit),
       .e_i       (dec.e),
       .adapt_i   (dfe_adapt),
+      .ffe_on_i  (rx_cfg_i.ffe_on),
       .feedback_o(feedback),
       .export_o  (dfe_export),
       .coef_req_i(coef_req_i),

@@ -12,6 +12,7 @@ module mz_tcs_dfe
     input  tcs_bit_t                   dec_i,
     input  err_t                       e_i,
     input  logic                       adapt_i,
+    input  logic                       ffe_on_i,
     output dfe_fb_t                    feedback_o,
     output pre_coef_t [  DFE_TAPS-1:0] export_o,
     input  coef_req_t                  coef_req_i,
@@ -135,7 +136,9 @@ module mz_tcs_dfe
     end
   end
 
-  assign upd_start = frame_i.last && dfe_pending_q;
+  // Wait for the equalizer, so that the timing loop acquires on the
+  // postcursors before the feedback taps take them
+  assign upd_start = frame_i.last && dfe_pending_q && ffe_on_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
