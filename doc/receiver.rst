@@ -71,6 +71,15 @@ Tap ``RX_FFE_CTRL.REF_TAP`` is the reference tap. It uses
 adapted, so that the equalizer cannot absorb the sampling phase and leave
 the timing loop without a stable point.
 
+The reference value also sets the scale of the receiver. You must set it so
+that the cursor of z(n), its response to a transmit symbol of 1.0, is 1.0
+while every other tap is zero. That value is 1 / (G p), where G is
+``RX_GAIN`` and p is the peak of the shaped symbol response at the ADC for
+the loop in use. The LMS moves a cursor that starts low towards 1 only over
+several thousand symbols at the steps of the test loops, and the far end's
+precoder needs the cursor at 1 when the feedback taps are exported (section
+Decision unit in DATA).
+
 Every other tap adapts by LMS on the slicer error. The update with e(n) is
 written in slots 0 to 10 of frame n + 1, before z(n + 1) and the filtered
 symbols of the echo canceller use the coefficients:
@@ -170,9 +179,17 @@ The feedback update with e(n) is written in slots 0 to 7 of frame n + 1:
 sigma(n - k) is +1 for a(n - k) = +0.5 and -1 otherwise, and mu_b is
 ``RX_DFE_CTRL.MU_SHIFT`` (6 to 20). Because the decisions are 2-PAM, the
 products are sign changes. The update is written when the state in frame n
-adapts the feedback equalizer, symbol n is not in a segment guard, the
-receiver is in training mode, and no snapshot of the feedback equalizer is
-in force in frame n + 1. The coefficients are zero after reset.
+adapts the feedback equalizer, the equalizer is started
+(``SEQ_STATUS.FFE_ON`` as it stands in slot 47 of frame n), symbol n is not
+in a segment guard, the receiver is in training mode, and no snapshot of the
+feedback equalizer is in force in frame n + 1. The coefficients are zero
+after reset.
+
+The feedback equalizer waits for the equalizer because the timing loop
+acquires in the FAR_TRAIN symbols before ``RX_FFE_CTRL.START``. A feedback
+equalizer that already cancels the postcursors leaves the detector only the
+precursor, and the loop can then settle about half a symbol late, where the
+cursor is no larger than the first postcursor and training misconverges.
 
 The decision a(n) is made in slot 39 of frame n and z(n + 1) is complete in
 slot 37 of frame n + 1, so every term of S(n + 1) is known at the start of
@@ -203,6 +220,17 @@ precoder wraps its output, so z(n) lies on the extended constellation, and
 every slicer below works modulo 2. b is the receive rate of the symbol
 (``RATE.RX_BITS`` in force for its receive DATA symbol index), M = 2^(b+1)
 and h = 2^(14 - b), which is 1/M in Q4.15 units.
+
+The far end's precoder subtracts the feedback taps that this receiver
+exported, which are the postcursors of y(n) for a cursor of 1. With x(n) the
+far end's precoded symbols and g the cursor of y(n) at the export, z(n) is
+g (a(n) + 2m) + (1 - g) times the sum of b_k x(n - k) for an integer m, so
+the error carries (g - 1) x(n) and the modulo interval shrinks to 2g. The
+reference value of the equalizer must therefore give a cursor of 1 (section
+Equalizer). At 3 bits per symbol a cursor of 0.91 leaves an error of up to
+1.4 h, the slicer error becomes uniform over [-h, h), and the equalizer and
+the timing loop, which follow the tentative decision, walk away from the
+far end's symbols.
 
 Tentative decision
 ~~~~~~~~~~~~~~~~~~

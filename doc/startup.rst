@@ -109,8 +109,8 @@ DATA           decision, tracking mu   LMS         off         runs        modul
 FAIL           none                    holds       holds       cleared     2-PAM
 ============== ======================= =========== =========== =========== ========
 
-"LMS" for the equalizer applies once it has started (receiver
-specification). The echo update conditions are in the
+"LMS" for the equalizer and the feedback equalizer applies once the
+equalizer has started (receiver specification). The echo update conditions are in the
 echo canceller specification. "Modulo" is the data-mode
 slicer and trellis decoder, which the receiver uses from the symbol after
 the far end's marker.
