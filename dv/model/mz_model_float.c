@@ -266,7 +266,7 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
 
   /* Keep what symbol n + 1 needs */
   f->ffe_adapt = rxd_state_adapts_ffe(state) && ffe_on && !guard;
-  f->dfe_adapt = rxd_state_adapts_dfe(state) && !guard && !data_mode;
+  f->dfe_adapt = rxd_state_adapts_dfe(state) && ffe_on && !guard && !data_mode;
   f->e_last = *e;
   f->y_last = *y;
   f->a_last = a;

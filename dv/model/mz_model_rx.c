@@ -497,7 +497,7 @@ void mz_model_rxd_symbol(int pair, int ffe_on, int snap_ffe, int snap_dfe,
 
   /* Keep what the updates of frame n + 1 need */
   r->ffe_adapt = rxd_state_adapts_ffe(state) && ffe_on && !guard;
-  r->dfe_adapt = rxd_state_adapts_dfe(state) && !guard && !data_mode;
+  r->dfe_adapt = rxd_state_adapts_dfe(state) && ffe_on && !guard && !data_mode;
   r->e_last = *e;
   r->y_last = *y;
   r->a_last = *a;

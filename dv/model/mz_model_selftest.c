@@ -2659,6 +2659,16 @@ static void test_rx_dfe_converges(void) {
   link_start(&l, SLAVE);
   mz_model_rxd_set_dfe(l.near, 6);
   l.postcursor_quarters = 1;
+
+  /* Hold the feedback taps until the equalizer starts */
+  for (n = 0; n < 500; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_FAR_TRAIN, 0);
+  check("b_1 holds before the equalizer starts", mz_model_rxd_dfe(l.near, 1),
+        0);
+
+  /* Start the equalizer with a step that rounds to zero, so that the
+     feedback taps alone take the postcursor */
+  mz_model_rxd_set_ffe(l.near, 0, FFE_REF_ONE, 24);
+  l.ffe_on = 1;
   for (n = 0; n < 4000; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_FAR_TRAIN, 0);
 
   /* 0.25 is 2^19 in Q2.21 */
