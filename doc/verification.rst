@@ -647,9 +647,10 @@ Every chip gets the test shaper in both banks, the step settings of the
 loop tests with gear lengths of 1,536 symbols, ``SEQ_GUARD`` 64,
 ``RX_FFE_CTRL.START`` 256, ``RX_DFE_CTRL.MU_SHIFT`` 8,
 ``RX_FFE_CTRL.MU_SHIFT`` 6 on the short loop and 2 on the others, and 3 bits
-per symbol. The reference tap holds 0.8 divided by ``RX_GAIN`` and by the
-peak response of the channel table to one symbol through the test shaper
-(``+REF_SHARE`` changes the 0.8, ``+REF_TAP`` the tap). Each end of pairs 0
+per symbol. The reference tap holds the unit cursor of the receiver
+specification, 1 divided by ``RX_GAIN`` and by the peak response of the
+channel table to one symbol through the test shaper (``+REF_SHARE`` scales
+it, ``+REF_TAP`` changes the tap). Each end of pairs 0
 and 1 reports, every 1,000 training symbols, how many of the model's 2-PAM
 decisions match the far end's symbols at the best lag, and
 ``+SHOW_RESPONSE`` adds the symbol response measured by correlation. The segments are shortened to

@@ -366,7 +366,8 @@ class mz_b2b_end;
   endfunction
 
   function bit dfe_adapts(longint unsigned n);
-    return (state == ST_FAR_TRAIN || state == ST_DUPLEX_TRAIN) && !in_guard(n) && !data_mode;
+    return ffe_on && (state == ST_FAR_TRAIN || state == ST_DUPLEX_TRAIN) && !in_guard(n) &&
+        !data_mode;
   endfunction
 
   // Frame boundary: the state of frame n + 1
@@ -804,8 +805,9 @@ class mz_b2b_end;
       if (!dec_seen) missing_dec++;
       mz_b2b_float_symbol(chip, pair, residual[0], residual[1], ref_tap, ref_value, int'(ffe_adapts(
                           n)), ffe_mu, int'(dfe_adapts(n)), dfe_mu, int'(data_mode), rx_bits);
+      // Take the model's floating-point chain where the model runs the end
       e_design = real'(dec_e) / B2B_SLICER_ONE;
-      e_float  = mz_b2b_float_e(chip, pair);
+      e_float  = model_pair >= 0 ? model_e : mz_b2b_float_e(chip, pair);
       mon_float += (e_float * e_float - mon_float) / real'(1 << mon_shift);
       if (mse_on) begin
         mse_design += e_design * e_design;

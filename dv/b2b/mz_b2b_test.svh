@@ -22,7 +22,7 @@ typedef struct {
 // with gear lengths shortened to the shortened echo training
 localparam int B2B_MU_GEAR[NLMS_GEARS] = '{43690, 21845, 10923, 2731};
 localparam int B2B_GEAR_LEN[NLMS_GEAR_LENS] = '{1536, 1536, 1536};
-localparam real B2B_REF_SHARE = 0.8;
+localparam real B2B_REF_SHARE = 1.0;
 localparam real B2B_MSE_TOLERANCE_DB = 0.5;
 localparam int B2B_ERLE_WINDOW = 2000;
 localparam real B2B_ERLE_TOLERANCE_DB = 0.1;
@@ -174,7 +174,7 @@ virtual class mz_b2b_test;
     env.channel_on = 1;
   endtask
 
-  // Reference tap value that puts the cursor near the 2-PAM level with the
+  // Reference tap value that puts the cursor at the transmit level with the
   // other taps still at zero. The peak is taken through the test shaper,
   // because a symbol held over four DAC samples has more than twice its peak
   // on the short loop and leaves the cursor near a quarter of the level.
@@ -453,11 +453,12 @@ virtual class mz_b2b_test;
         real model = e.mse_float_db();
         e.mse_on = 0;
         tb_info($sformatf(
-                "%s: %s slicer MSE %.2f dB, float model %.2f dB, over %0d symbols",
+                "%s: %s slicer MSE %.2f dB, float model %.2f dB (%s), over %0d symbols",
                 e.label,
                 what,
                 measured,
                 model,
+                e.model_pair >= 0 ? "the model's chain" : "the testbench's equalizer",
                 e.mse_symbols
                 ));
         check(e.mse_symbols > 0, $sformatf("%s: no %s symbols measured", e.label, what));
@@ -584,6 +585,8 @@ virtual class mz_b2b_test;
               e.beats_compared,
               minimum
               ));
+        check(e.beat_errors == 0, $sformatf(
+              "%s: %0d decoded beats differ from the model's decoder", e.label, e.beat_errors));
       end
     end
   endfunction
