@@ -2982,6 +2982,75 @@ static void test_rx_float(void) {
 }
 
 
+/*
+ * Far precoder into a channel whose postcursors are the exported taps
+ * themselves, so that z(n) is a(n) on the extended constellation plus the
+ * rounding of x(n). Every tap differs, some are negative and tap 64 is not
+ * zero, so a wrong order, sign or scale of the export shows.
+ */
+static void test_precoder_link(void) {
+  enum { far = 1, near = 0, symbols = 600 };
+  int taps[65];
+  int bits;
+  int k;
+  char name[96];
+
+  group("precoder, modulo slicer and decoder on a channel equal to the taps");
+  for (k = 1; k <= 64; k++) {
+    taps[k] = (k % 2 ? 1 : -1) * (2600 >> (k / 8)) + 7 * k;
+  }
+
+  for (bits = 3; bits <= 6; bits++) {
+    int payload[symbols];
+    int history[65] = {0};
+    int worst = 0;
+    int errors = 0;
+    int released = 0;
+    int n;
+
+    mz_model_init(2);
+    mz_model_set_role(far, MASTER);
+    for (k = 1; k <= 64; k++) mz_model_write_pre_stage(far, k, taps[k]);
+    mz_model_pre_load(far);
+
+    for (n = 0; n < symbols; n++) {
+      symbol_out out;
+      int64_t sum = 0;
+      int z;
+      int a;
+      int valid;
+      int beat;
+      int beat_bits;
+      int growth;
+
+      /* Send one DATA symbol and form z(n) in Q4.15 */
+      payload[n] = (int)(lcg_next() & ((1u << bits) - 1u));
+      out = send(far, ST_DATA, bits, 0, 1, payload[n], 0);
+      memmove(&history[1], &history[0], 64 * sizeof(history[0]));
+      history[0] = out.x;
+      for (k = 1; k <= 64; k++) sum += (int64_t)taps[k] * history[k];
+      z = 16 * out.x + (int)mz_model_asr64(sum + 256, 9);
+
+      /* Slice and decode it */
+      a = mz_model_rx_tentative(z, bits);
+      if (abs_diff(z, a) > worst) worst = abs_diff(z, a);
+      mz_model_vit_symbol(near, z, bits, n == 0, 1, &valid, &beat, &beat_bits,
+                          &growth);
+      if (valid) {
+        if (beat != payload[n - 47] || beat_bits != bits) errors++;
+        released++;
+      }
+    }
+    sprintf(name, "%d bits: slicer error at most 16 on every symbol (%d)",
+            bits, worst);
+    check(name, worst <= 16, 1);
+    sprintf(name, "%d bits: every released beat equals the payload", bits);
+    check(name, errors, 0);
+    sprintf(name, "%d bits: beats released", bits);
+    check(name, released, symbols - 47);
+  }
+}
+
 static void test_rx_refusals(void) {
   int before;
 
@@ -3039,6 +3108,7 @@ int main(void) {
   test_rx_dfe_converges();
   test_rx_deframer();
   test_rx_float();
+  test_precoder_link();
   check("no call refused in the receiver checks", mz_model_error_count(),
         refused);
   test_rx_refusals();
