@@ -63,7 +63,7 @@ PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
 COUNT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
 TEST_LIST = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'
 
-.PHONY: ci check-tools lint elab selftest test coverage mutants loops clean
+.PHONY: ci check-tools lint elab selftest test coverage mutants loops b2b-model clean
 
 ci: check-tools lint selftest test elab formal mutants
 	@cat $(BUILD)/selftest/summary.txt $(BUILD)/test/summary.txt $(BUILD)/formal/summary.txt \
@@ -159,6 +159,17 @@ selftest:
 	gcc -O2 -Wall -Wextra -Werror -std=c99 -Idv/model -o $(BUILD)/selftest/mz_model_selftest \
 	  dv/model/mz_model_selftest.c dv/model/mz_model.c
 	@$(BUILD)/selftest/mz_model_selftest 2> $(BUILD)/selftest/stderr.log | tee $(BUILD)/selftest/summary.txt
+
+# Data mode of the C model back to back on a test loop
+B2B_MODEL_LOOP ?= short
+B2B_MODEL_ARGS ?=
+b2b-model:
+	@mkdir -p $(BUILD)/b2b-model
+	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model \
+	  -o $(BUILD)/b2b-model/mz_b2b_model_link dv/b2b/mz_b2b_model_link.c dv/model/mz_model.c \
+	  dv/b2b/mz_b2b_channel.c -lm
+	@$(BUILD)/b2b-model/mz_b2b_model_link -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
+	  | tee $(BUILD)/b2b-model/$(B2B_MODEL_LOOP).txt
 
 # Test loop tables in dv/tests/cases, with the generator's checks
 loops:

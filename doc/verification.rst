@@ -658,6 +658,23 @@ decisions match the far end's symbols at the best lag, and
 and the data tests measure 3,000 DATA symbols after 500
 (``+DATA_SYMBOLS``). ``+ERROR_LIMIT`` raises the error limit of 50.
 
+Model link
+~~~~~~~~~~
+
+``make b2b-model`` runs the data-test bring-up on the C model alone, in a
+few seconds of one core, so that you can try a change to the link before a
+back-to-back run. Its four pairs are pairs 0 and 1 of each chip, on the same
+channel tables, noise, sampling offsets and plan as ``b2b_data_short``,
+with the precoders loaded from the far ends' exported taps in DFE_EXPORT.
+NEXT comes only from the sibling pair that the model holds, not from three.
+For every end it prints and checks the data-mode slicer MSE against the
+model's floating-point chain (within 0.5 dB), the decoded beats against the
+far end's payload (none wrong) and the phase wander (4,096 peak to peak).
+``B2B_MODEL_LOOP`` selects the loop, and ``B2B_MODEL_ARGS`` passes
+``-seed``, ``-bits``, ``-share`` (the reference tap as a share of the unit
+cursor), ``-seg5``, ``-data``, ``-ideal-echo`` (echo left out of the ADC
+sample and the canceller frozen) and ``-no-next``.
+
 Sequencer bring-up
 ~~~~~~~~~~~~~~~~~~
 
