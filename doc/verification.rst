@@ -672,8 +672,9 @@ model's floating-point chain (within 0.5 dB), the decoded beats against the
 far end's payload (none wrong) and the phase wander (4,096 peak to peak).
 ``B2B_MODEL_LOOP`` selects the loop, and ``B2B_MODEL_ARGS`` passes
 ``-seed``, ``-bits``, ``-share`` (the reference tap as a share of the unit
-cursor), ``-seg5``, ``-data``, ``-ideal-echo`` (echo left out of the ADC
-sample and the canceller frozen) and ``-no-next``.
+cursor), ``-seg5``, ``-data``, ``-offset`` (one sampling offset tau_p for
+every pair, in units of T/196608), ``-ideal-echo`` (echo left out of the
+ADC sample and the canceller frozen) and ``-no-next``.
 
 Sequencer bring-up
 ~~~~~~~~~~~~~~~~~~

@@ -199,7 +199,7 @@ static int payload_errors(const link_end *end, const link_end *far, int *compare
 static void usage(const char *program) {
   fprintf(stderr,
           "usage: %s [-loop short|medium|long] [-seed N] [-bits 3..6] [-data N]\n"
-          "          [-share S] [-seg5 N] [-ideal-echo] [-no-next]\n",
+          "          [-share S] [-seg5 N] [-offset U] [-ideal-echo] [-no-next]\n",
           program);
   exit(2);
 }
@@ -211,6 +211,7 @@ int main(int argc, char **argv) {
   int data_symbols = 3000;
   int segment5 = SEGMENT5;
   double share = 1.0;
+  long long fixed_offset = -1;
   int ideal_echo = 0;
   int with_next = 1;
   int shaper[SHAPER_TAPS];
@@ -230,11 +231,15 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-data") && i + 1 < argc) data_symbols = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-share") && i + 1 < argc) share = atof(argv[++i]);
     else if (!strcmp(argv[i], "-seg5") && i + 1 < argc) segment5 = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "-offset") && i + 1 < argc) fixed_offset = atoll(argv[++i]);
     else if (!strcmp(argv[i], "-ideal-echo")) ideal_echo = 1;
     else if (!strcmp(argv[i], "-no-next")) with_next = 0;
     else usage(argv[0]);
   }
-  if (bits < 3 || bits > 6 || data_symbols < 1 || segment5 < 2 * GUARD) usage(argv[0]);
+  if (bits < 3 || bits > 6 || data_symbols < 1 || segment5 < 2 * GUARD ||
+      fixed_offset >= UNITS_PER_SYMBOL / 2) {
+    usage(argv[0]);
+  }
   random_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)seed << 32 | seed);
 
   /* Load the loop and the test shaper */
@@ -276,6 +281,7 @@ int main(int argc, char **argv) {
       mz_model_float_config(m);
       memset(&ends[c][p], 0, sizeof ends[c][p]);
       ends[c][p].tau = (long long)(uniform() * (UNITS_PER_SYMBOL / 2));
+      if (fixed_offset >= 0) ends[c][p].tau = fixed_offset;
     }
     chips[c].state = ST_IDLE;
     chips[c].since = 0;
