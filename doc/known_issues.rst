@@ -24,13 +24,14 @@ Tests that fail
 
 These tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing. On the short loop the back-to-back tests agree with the
+failing. Before the feedback equalizer was held until the equalizer
+starts, the back-to-back tests on the short loop agreed with the
 fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
 and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
-decoder in every beat, so the failures of ``b2b_duplex_short`` and
-``b2b_data_short`` lie in the link itself: the model fails in the same
-way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate`` and ``b2b_postcursor`` pass.
+decoder in every beat, so the failure of ``b2b_duplex_short`` lies in the
+link itself: the model fails in the same way. Every test that trains now
+also differs from the model, because the design does not yet hold its
+feedback equalizer until the equalizer starts.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -47,15 +48,26 @@ Test                        Stimulus, expected and seen
                             to 16 dB in DUPLEX_TRAIN on every pair, and slave pair 0
                             misconverges (slicer MSE -12 dB). The design equals the
                             model.
-``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Seen:
-                            training converges on seven of eight pairs, but in DATA
-                            the slicer MSE is -28.8 dB on every pair, the MSE of a
-                            uniform error, 27 to 87 % of the beats differ from the
-                            far end's payload, and five phase words wander by 5,870
-                            to 46,718 against the test's limit of 4,096. The loss of
-                            echo cancellation seen in ``b2b_duplex_short`` is the
-                            likely cause. The design equals the model and its
-                            decoder.
+``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Every
+                            pair carries data: no beat differs from the far end's
+                            payload, the slicer MSE of every pair (-34.3 to
+                            -35.9 dB) is within 0.4 dB of its float reference, and
+                            the phase words wander by 98 to 330. Expected: the design
+                            equals the model. Seen: the design adapts the feedback
+                            equalizer before ``SEQ_STATUS.FFE_ON``, so y, a, e and
+                            the phase word differ from the model from symbol 181,
+                            and 6 and 11 beats of slave pairs 0 and 1 differ from
+                            the model's decoder early in DATA.
+``rx_decision_echo``,       FAR_TRAIN or DUPLEX_TRAIN before the equalizer starts.
+``rx_snapshot_loops``,      Expected: the feedback taps hold until
+``seq_erle``,               ``SEQ_STATUS.FFE_ON`` (receiver specification, section
+``seq_silence``,            Decision unit in training). Seen: the design adapts
+``seq_slave_onset``,        them, so y, a and e differ from the model (for example
+``b2b_startup``,            ``seq_erle``, symbol 1648, export tap 1 -2 where the
+``b2b_l1_frame*_to_*``,     model gives 0, and ``b2b_startup``, slave pair 1,
+``b2b_l2_rate``,            symbol 232). ``b2b_l1_frame*``, ``b2b_l2_rate`` and
+``b2b_postcursor``          ``b2b_postcursor`` were not run against this rule. They
+                            are listed because they train in the same way.
 ``b2b_data_long``,          Long loop. Master pair 0 differs from the fixed-point
 ``b2b_duplex_long``         model from symbol 65 (z -64 where the model gives -32),
                             the one comparison in which the design and the model
@@ -112,16 +124,20 @@ full design                     slack by the synthesis    present design (1,124,
                                                           estimate. Figures move by up to
                                                           0.9 ns between runs of nearly the
                                                           same design.
-Data-mode acceptance            Not measured              Slicer MSE within 0.5 dB of the
-                                                          floating-point model and decoded
-                                                          bits equal to the C trellis decoder
-                                                          on every test loop: the link does
-                                                          not yet carry data back to back
-                                                          (``b2b_data_short``). The model's
-                                                          self-test measures the fixed-point
-                                                          chain 0.35 dB from the
-                                                          floating-point chain on a synthetic
-                                                          channel (``make selftest``).
+Data-mode acceptance            Met on the short loop at  Slicer MSE within 0.5 dB of the
+                                3 bits by the model       floating-point model and decoded
+                                (``make b2b-model``,      bits equal to the C trellis decoder
+                                seeds 1 to 8) and by the  on every test loop. On the short
+                                design's payload in       loop at 4 to 6 bits the model's
+                                ``b2b_data_short``        link errs (``make b2b-model`` with
+                                                          ``-bits``), because the slicer
+                                                          error of -35 dB after the
+                                                          shortened training is uniform at
+                                                          5 and 6 bits. The medium and long
+                                                          loops do not train (slicer MSE
+                                                          near -1 dB in DUPLEX_TRAIN on the
+                                                          medium loop) and their float
+                                                          reference diverges.
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not
@@ -145,8 +161,27 @@ Link and back-to-back testbench
 - The reset value of ``RX_FFE_REF`` (1.0) is too small for the short loop.
   With the test shaper the main cursor is 0.191 of full scale, so the
   decision-directed training starts from a closed eye. The back-to-back
-  bench now sets the reference tap from the shaped symbol response (4.180),
-  and firmware must do the same from the loop.
+  bench sets the reference tap to the unit cursor from the shaped symbol
+  response (5.225), and firmware must do the same from the loop. With 0.8
+  of it, the cursor reaches only 0.91 by the end of the shortened
+  DUPLEX_TRAIN, and no pair carries data at 3 bits (``make b2b-model`` with
+  ``-share 0.8``).
+- The manual data bring-up commits DATA on both chips at one boundary, so
+  each receiver enters data mode one loop delay (33 symbols) before the far
+  end's first precoded symbol. Receive DATA symbol s is then not transmit
+  DATA symbol s of the far end, the decoder starts in state 0 on a training
+  symbol, and the payload is compared at the best offset. The marker of the
+  sequencer bring-up lines them up exactly.
+- ``make b2b-model`` adds NEXT from the one sibling pair that the model
+  holds, where the back-to-back tests add it from three.
+- Without the hold of the feedback equalizer, a slave pair whose sampling
+  offset is 6,000 to 7,000 units of T/196608 locks about half a symbol
+  late and carries no data (``make b2b-model`` with ``-offset 6000`` on the
+  model before the hold). With the hold it carries data.
+- The cursor of y(n) reaches about 0.98 by the end of the shortened
+  training, which is enough at 3 bits only. The specification gives no
+  bound on the cursor at the export, and the MSE check at the end of
+  DUPLEX_TRAIN is the only gate before DATA.
 - The startup tests set ``SEQ_ERLE_MIN`` to 1 and ``SEQ_MSE_MAX`` to
   -12 dB, because the monitors give only 6.5 to 6.8 dB of ERLE after the
   shortened final echo training on the short loop. These checks are not

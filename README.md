@@ -84,10 +84,14 @@ What is built and tested:
 Back to back, both chips train from IDLE through the export handshake to
 DATA on the short loop in step with the model, also with a lost export
 frame, and a rate change at one DATA index keeps every decoded beat equal
-to the model's. The link does not yet carry data, because the echo
-cancellation collapses in full-duplex training, in the design and the model
-alike, so the data-mode acceptance figures are not yet measured. On the
-long loop the design and the model part at symbol 65. `doc/known_issues.rst`
+to the model's. On the short loop at 3 bits per symbol the link carries
+data on every pair, in the model (`make b2b-model`) and in the design
+(`b2b_data_short`), once the reference tap gives the unit cursor that the
+far end's precoder assumes. The design does not yet hold its feedback
+equalizer until the equalizer starts, as the receiver specification
+requires, so it differs from the model in every test that trains. The
+medium and long loops do not train, and on the long loop the design and
+the model part at symbol 65. `doc/known_issues.rst`
 lists everything that is missing or weak.
 
 ## Using it
@@ -129,7 +133,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
-| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder | not measured (the link does not yet carry data back to back) | within 0.5 dB, equal | `make test` (`b2b_data_*`) |
+| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.4 dB, no payload beat wrong on 8 pairs, 17 beats differ from the model's decoder (feedback hold not yet in the RTL) | within 0.5 dB, equal | `make b2b-model`, `make test` (`b2b_data_short`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 163 passed, 0 failed, 19 runs of 16 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, receive schedule) | 6 proved, unbounded | all proved | `make formal` |
 | Mutants (22 of 30 rows drawn so far) | 18 killed, 4 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
