@@ -166,6 +166,11 @@ Link and back-to-back testbench
   of it, the cursor reaches only 0.91 by the end of the shortened
   DUPLEX_TRAIN, and no pair carries data at 3 bits (``make b2b-model`` with
   ``-share 0.8``).
+- On the long loop the unit cursor needs a reference value of about 59 at
+  the loop's ``RX_GAIN`` of 2.0, beyond the range of ``RX_FFE_REF``
+  (below 32), so the bench clamps it. An ``RX_GAIN`` of 4.0 would bring it
+  to about 30, and the echo sum of the long loop (0.619 at 2.0) would stay
+  below the 1.9 of the generator's check.
 - The manual data bring-up commits DATA on both chips at one boundary, so
   each receiver enters data mode one loop delay (33 symbols) before the far
   end's first precoded symbol. Receive DATA symbol s is then not transmit
