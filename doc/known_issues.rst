@@ -56,10 +56,28 @@ Test                        Stimulus, expected and seen
                             echo cancellation seen in ``b2b_duplex_short`` is the
                             likely cause. The design equals the model and its
                             decoder.
-``b2b_data_long``,          Long loop. Master pair 0 differs from the fixed-point
-``b2b_duplex_long``         model from symbol 65 (z -64 where the model gives -32),
-                            the one comparison in which the design and the model
-                            part. Not yet traced.
+``b2b_data_long``,          Long loop. The testbench gives the model the long loop's
+``b2b_duplex_long``         receive gain (2.0) only after it has configured both
+                            chips, while the design applies ``RX_GAIN`` from the frame
+                            boundary after the write, as the interface specification
+                            gives. The residuals of the last IDLE symbols therefore
+                            differ by a factor of two. Once ``RX_FFE_REF`` (32.0 on
+                            this loop) is committed at SILENCE, they reach z, y and e
+                            of symbols 65 to 67 on pairs 0 and 1 of both chips (z -64
+                            where the model gives -32). With the gain given to the
+                            model at its write, the design equals the model in every
+                            compared value and its decoder in every beat. In
+                            ``b2b_data_long`` the DATA slicer MSE is then -27.95 to
+                            -28.19 dB against -28.82 to -28.91 dB of the
+                            floating-point model, the phase words wander 36,571 to
+                            2,007,540 against the limit of 4,096, and about 87 % of
+                            the beats differ from the far end's payload, as on the
+                            short loop. In ``b2b_duplex_long`` the full-duplex ERLE
+                            falls from 42.6 to 46.5 dB at the end of echo training to
+                            about -14 dB in DUPLEX_TRAIN on every pair, in the design
+                            and the model alike, and the DUPLEX_TRAIN slicer MSE is
+                            -0.3 to -0.5 dB against 19.4 to 19.8 dB of the
+                            floating-point model.
 ``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
 ``b2b_duplex_medium``       limit (1,211,291 on master pair 0) and the DUPLEX_TRAIN
                             slicer MSE is about -2 dB against 5 dB of the
