@@ -10,7 +10,7 @@ depth 56
 smtbmc yices
 
 [script]
-read_slang --top mz_rx_formal mz_pkg.sv mz_ctl_pkg.sv mz_rx_pkg.sv mz_tcs_pkg.sv mz_frame_timer.sv mz_rx_sched.sv mz_rx_mul.sv mz_rx_front.sv mz_rx_ffe.sv mz_rx_xf.sv mz_rx_timing.sv mz_rx.sv mz_tcs_mode.sv mz_tcs_slicer.sv mz_tcs_dfe.sv mz_rx_schedule_props.sv mz_rx_formal.sv
+read_slang --top mz_rx_formal mz_pkg.sv mz_ctl_pkg.sv mz_rx_pkg.sv mz_tcs_pkg.sv mz_frame_timer.sv mz_csa_mul.sv mz_rx_sched.sv mz_rx_mul.sv mz_rx_csa_mul.sv mz_rx_front.sv mz_rx_ffe.sv mz_rx_xf.sv mz_rx_timing.sv mz_rx.sv mz_tcs_mode.sv mz_tcs_slicer.sv mz_tcs_dfe.sv mz_rx_schedule_props.sv mz_rx_formal.sv
 prep -top mz_rx_formal
 
 [files]
@@ -19,8 +19,10 @@ prep -top mz_rx_formal
 ../rtl/rx/mz_rx_pkg.sv
 ../rtl/tcs/mz_tcs_pkg.sv
 ../rtl/ctl/mz_frame_timer.sv
+../rtl/common/mz_csa_mul.sv
 ../rtl/rx/mz_rx_sched.sv
 ../rtl/rx/mz_rx_mul.sv
+../rtl/rx/mz_rx_csa_mul.sv
 ../rtl/rx/mz_rx_front.sv
 ../rtl/rx/mz_rx_ffe.sv
 ../rtl/rx/mz_rx_xf.sv

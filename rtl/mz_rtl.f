@@ -29,6 +29,7 @@ rtl/nlms/mz_nlms_delta.sv
 rtl/nlms/mz_nlms.sv
 rtl/rx/mz_rx_sched.sv
 rtl/rx/mz_rx_mul.sv
+rtl/rx/mz_rx_csa_mul.sv
 rtl/rx/mz_rx_front.sv
 rtl/rx/mz_rx_ffe.sv
 rtl/rx/mz_rx_xf.sv

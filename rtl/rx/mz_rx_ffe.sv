@@ -187,7 +187,7 @@ module mz_rx_ffe
   logic                      upd_delta_en;
 
   for (genvar lane = 0; lane < UPD_LANES; lane++) begin : g_upd_lane
-    mz_rx_mul #(
+    mz_rx_csa_mul #(
         .A_W(RES_W),
         .B_W(ERR_W)
     ) u_mul (
