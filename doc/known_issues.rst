@@ -35,12 +35,6 @@ way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
 =========================== ==========================================================
-``tx_data_index``           One pair committed to manual DATA, then to IDLE.
-                            Expected: ``TX_DATA_INDEX`` reads zero through the first
-                            IDLE frame. Seen: it still reads the length of the run in
-                            that frame and is zero from the next. The transmitter
-                            learns that the next symbol is not a DATA symbol only at
-                            the boundary itself.
 ``b2b_duplex_short``        Manual bring-up on the short loop with NEXT. Expected: the
                             full-duplex ERLE stays near the training ERLE. Seen: it
                             falls from 43 to 48 dB at the end of echo training to 14

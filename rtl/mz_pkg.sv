@@ -111,6 +111,8 @@ package mz_pkg;
     logic        pre_load_req;
     logic        export_load;
     logic        export_ack;
+    // The transmitter forms a DATA symbol in the next frame, valid in slot 47
+    logic        tx_data_next;
   } pair_ctl_t;
 
   // One-cycle event pulses from a pair

@@ -85,7 +85,7 @@ module mz_ec_checker
   assign unused_inputs = ^{sym_i, step_i.update, step_i.decision, echo_o.echo,
                            coef_req_i.wdata, ctl_cfg_i.state, ctl_cfg_i.role, ctl_cfg_i.tx_bits,
                            ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req, ctl_cfg_i.pre_load_req,
-                           ctl_cfg_i.export_ack};
+                           ctl_cfg_i.export_ack, ctl_cfg_i.tx_data_next};
 
   // Note the first frame boundary and the first whole write window
   logic seen_boundary_q;

@@ -40,6 +40,7 @@ module mz_shp_checker
     ctl_cfg_i.rx_bits,
     ctl_cfg_i.pre_load_req,
     ctl_cfg_i.export_ack,
+    ctl_cfg_i.tx_data_next,
     sym_i.on,
     dac_wr_o.sample
   };

@@ -154,15 +154,24 @@ module mz_tx_checker
   else $error("transmit status changed inside a frame");
 
   a_index_step :
-  assert property (frame_i.last && status_o.tx_data && !in_reset |=>
+  assert property (frame_i.last && status_o.tx_data && ctl_cfg_i.tx_data_next && !in_reset |=>
       status_o.tx_data_index == $past(
       status_o.tx_data_index
   ) + 1'b1)
   else $error("DATA index did not step");
 
   a_index_clear :
-  assert property (frame_i.last && !status_o.tx_data |=> status_o.tx_data_index == '0)
+  assert property (frame_i.last && !(status_o.tx_data && ctl_cfg_i.tx_data_next) |=>
+      status_o.tx_data_index == '0)
   else $error("DATA index not cleared outside DATA");
+
+  a_data_next :
+  assert property (frame_i.last |=> status_o.tx_data == $past(ctl_cfg_i.tx_data_next))
+  else $error("DATA in the next frame not foreseen by the control unit");
+
+  a_index_outside :
+  assert property (!status_o.tx_data && !in_reset |-> status_o.tx_data_index == '0)
+  else $error("DATA index not zero in a frame without DATA");
 
   a_pending_set :
   assert property (ctl_cfg_i.pre_load_req && !frame_i.last && !in_reset |=>

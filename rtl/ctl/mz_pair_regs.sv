@@ -452,7 +452,8 @@ module mz_pair_regs
 
   // Find the DATA symbol formed in the next frame. The transmitter shows
   // the index of the symbol it forms in this frame, so a run goes on with
-  // the next index or starts from zero.
+  // the next index or starts from zero. The transmitter takes the same
+  // flag to end its index with the run.
   assign tx_next_data = ~in_reset_d & ((state_d == ST_DATA) |
                         ((state_d == ST_SWITCHOVER) & (state_q == ST_SWITCHOVER) &
                          (tx_status_i.tx_data | marker_last)));
@@ -683,6 +684,7 @@ module mz_pair_regs
   assign cfg_o.pre_load_req = cmd[CMD_PRE_LOAD] | seq_pre_load;
   assign cfg_o.export_load  = seq_export_load;
   assign cfg_o.export_ack   = tcs_status_i.hold_far;
+  assign cfg_o.tx_data_next = tx_next_data;
 
   assign state_next_o       = state_d;
 

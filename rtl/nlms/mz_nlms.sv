@@ -185,6 +185,7 @@ module mz_nlms
     ctl_cfg_i.pre_load_req,
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
+    ctl_cfg_i.tx_data_next,
     cfg_i.rx_gain,
     cfg_i.dc_shift
   };

@@ -328,6 +328,7 @@ module mz_rx_front
     ctl_cfg_i.pre_load_req,
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
+    ctl_cfg_i.tx_data_next,
     cfg_i.freeze,
     cfg_i.guard,
     cfg_i.snap_ec,

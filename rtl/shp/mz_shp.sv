@@ -350,6 +350,7 @@ module mz_shp
     ctl_cfg_i.pre_load_req,
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
+    ctl_cfg_i.tx_data_next,
     sym_i.on,
     coef_req_i.wdata[DATA_W-1:SHP_COEF_W]
   };

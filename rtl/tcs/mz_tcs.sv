@@ -191,6 +191,7 @@ module mz_tcs
     ctl_cfg_i.pre_load_req,
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
+    ctl_cfg_i.tx_data_next,
     adapt_cfg_i.freeze,
     adapt_cfg_i.snap_ec,
     adapt_cfg_i.leak_shift,

@@ -85,6 +85,7 @@ module mz_tx
       .boundary_i      (boundary),
       .state_i         (ctl_cfg_i.state),
       .export_open_i   (export_open),
+      .data_next_i     (ctl_cfg_i.tx_data_next),
       .kind_o          (kind),
       .export_restart_o(export_restart),
       .data_index_o    (data_index)

@@ -9,6 +9,7 @@ module mz_tx_mode
     input  logic                           boundary_i,
     input  pair_state_e                    state_i,
     input  logic                           export_open_i,
+    input  logic                           data_next_i,
     output tx_kind_e                       kind_o,
     output logic                           export_restart_o,
     output logic        [DATA_INDEX_W-1:0] data_index_o
@@ -84,8 +85,15 @@ module mz_tx_mode
     end
   end
 
-  // Count DATA symbols of this run
-  assign data_index_d = (kind == KIND_DATA) ? data_index_q + 1'b1 : '0;
+  // Count DATA symbols of this run. The control unit tells at the boundary
+  // whether the next frame forms DATA, so the index is zero from the first
+  // frame after a run rather than one frame later.
+  always_comb begin
+    data_index_d = '0;
+    if (data_next_i && (kind == KIND_DATA)) begin
+      data_index_d = data_index_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
