@@ -95,6 +95,7 @@ module mz_pair_regs
   logic                          boundary;
   logic                          commit_now;
   logic                          tx_next_data;
+  logic                          tx_data_sent_q;
   data_index_t                   index_target_q;
   data_index_t                   index_target_prev_q;
   logic                          index_target_zero_q;
@@ -182,7 +183,7 @@ module mz_pair_regs
     status_word[STATUS_SNAP_IN_FORCE_BIT] = snap_in_force;
     status_word[STATUS_DAC_STARTED_BIT] = fifo_status_i.dac_started;
     status_word[STATUS_ADC_STARTED_BIT] = fifo_status_i.adc_started;
-    status_word[STATUS_TX_DATA_BIT] = tx_status_i.tx_data;
+    status_word[STATUS_TX_DATA_BIT] = tx_data_sent_q;
 
     cmd_word = '0;
     cmd_word[CMD_COMMIT] = commit_pending_q;
@@ -458,6 +459,19 @@ module mz_pair_regs
                         ((state_d == ST_SWITCHOVER) & (state_q == ST_SWITCHOVER) &
                          (tx_status_i.tx_data | marker_last)));
 
+  // Note whether the symbol sent in this frame is a DATA symbol. The
+  // transmitter flags the symbol it forms for the next frame, and both
+  // STATUS.TX_DATA and the move to DATA take the one that is sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_data_sent_q <= 1'b0;
+    end else if (in_reset_q) begin
+      tx_data_sent_q <= 1'b0;
+    end else if (boundary) begin
+      tx_data_sent_q <= tx_status_i.tx_data;
+    end
+  end
+
   // Load each half of an indexed commit for its DATA symbol, a request in
   // the boundary cycle included. The receiver shows the index of its next
   // DATA symbol, which is zero outside data mode.
@@ -610,7 +624,7 @@ module mz_pair_regs
       .state_d_i             (state_d),
       .snap_req_i            (cmd[CMD_SNAP_REQ]),
       .snap_release_i        (cmd[CMD_SNAP_RELEASE]),
-      .tx_data_i             (tx_status_i.tx_data),
+      .tx_data_i             (tx_data_sent_q),
       .ack_sent_i            (event_i.ack_sent & ~in_reset_q),
       .rx_status_i           (rx_status_i),
       .tcs_status_i          (tcs_status_i),
