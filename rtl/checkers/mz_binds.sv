@@ -24,6 +24,10 @@ bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
 bind mz_pair_regs mz_ctl_checker u_ctl_checker (.*);
 bind mz_frame_timer mz_frame_timer_checker #(.COPIES(COPIES)) u_frame_timer_checker (.*);
 bind mz_seq mz_seq_checker u_seq_checker (.*);
+bind mz_monitor mz_monitor_checker #(
+    .POWERS(POWERS),
+    .PWR_ED(PWR_ED)
+) u_monitor_checker (.*);
 bind mz_tcs mz_tcs_schedule_checker u_tcs_schedule_checker (.*);
 
 // Run the proved schedule, divisor and update properties in simulation too

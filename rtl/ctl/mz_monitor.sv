@@ -17,14 +17,20 @@ module mz_monitor
     output mon_t                           mon_o
 );
 
-  // The error arrives in slot 40 and its square is ready in the value slot
+  // The error arrives in slot 40 and its square is ready in the value slot.
+  // The leak of each power is formed early in the frame, once a commit at
+  // the boundary has set the shifts.
+  localparam slot_t POWER_SHIFT_SLOT = slot_t'(1);
+  localparam slot_t LEAK_LOW_SLOT = slot_t'(2);
+  localparam slot_t LEAK_HIGH_SLOT = slot_t'(3);
+  localparam slot_t GROWTH_DIFF_SLOT = slot_t'(41);
   localparam slot_t VALUE_SLOT = slot_t'(42);
   localparam slot_t STEP_SLOT = slot_t'(43);
   localparam slot_t UPDATE_SLOT = slot_t'(44);
   localparam int unsigned SQ_RES_W = 2 * RES_W;
   localparam int unsigned SQ_ERR_W = 2 * ERR_W;
   localparam int unsigned SQ_SHIFT = 6;
-  localparam int unsigned DIFF_W = POWER_W + 1;
+  localparam int unsigned HALF_W = POWER_W / 2;
   localparam int unsigned POWERS = 4;
   localparam int unsigned PWR_D = 0;
   localparam int unsigned PWR_R = 1;
@@ -33,9 +39,13 @@ module mz_monitor
   localparam int unsigned GROWTH_SCALE = 8;
   localparam int unsigned GROWTH_DIFF_W = GROWTH_AVG_W + 1;
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [HALF_W-1:0] half_t;
   typedef logic signed [GROWTH_DIFF_W-1:0] growth_diff_t;
 
+  logic                           power_shift_en_q;
+  logic                           leak_low_en_q;
+  logic                           leak_high_en_q;
+  logic                           growth_diff_en_q;
   logic                           value_en_q;
   logic                           step_en_q;
   logic                           update_en_q;
@@ -50,31 +60,45 @@ module mz_monitor
   logic         [   SQ_RES_W-1:0] dg_square;
   logic         [   SQ_RES_W-1:0] residual_square;
   logic         [   SQ_ERR_W-1:0] err_square;
+  logic         [MON_SHIFT_W-1:0] shift_q          [POWERS];
+  half_t        [     POWERS-1:0] low_mask;
   power_t       [     POWERS-1:0] value;
-  power_t       [     POWERS-1:0] value_q;
   power_t       [     POWERS-1:0] power_q;
-  diff_t        [     POWERS-1:0] step_q;
-  diff_t        [     POWERS-1:0] diff;
+  power_t       [     POWERS-1:0] power_shifted_q;
+  power_t       [     POWERS-1:0] value_shifted_q;
+  power_t       [     POWERS-1:0] leak_q;
+  logic         [     POWERS-1:0] leak_carry_q;
+  logic         [     POWERS-1:0] borrow_q;
+  half_t        [     POWERS-1:0] sum_low_q;
+  logic         [     POWERS-1:0] sum_carry_q;
   growth_avg_t                    growth_avg_q;
 
   logic                           take;
   logic                           growth_take;
-  logic         [PM_GROWTH_W-1:0] growth;
   growth_avg_t                    growth_base;
-  growth_diff_t                   growth_diff;
-  growth_diff_t                   growth_step;
+  growth_diff_t                   growth_diff_q;
+  growth_diff_t                   growth_step_q;
+  growth_avg_t                    growth_next_q;
   logic                           unused_bits;
 
-  // Decode the value, step and update slots one slot ahead
+  // Decode the update slots one slot ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      value_en_q  <= 1'b0;
-      step_en_q   <= 1'b0;
-      update_en_q <= 1'b0;
+      power_shift_en_q <= 1'b0;
+      leak_low_en_q    <= 1'b0;
+      leak_high_en_q   <= 1'b0;
+      growth_diff_en_q <= 1'b0;
+      value_en_q       <= 1'b0;
+      step_en_q        <= 1'b0;
+      update_en_q      <= 1'b0;
     end else begin
-      value_en_q  <= (frame_i.slot == VALUE_SLOT - 1'b1);
-      step_en_q   <= (frame_i.slot == STEP_SLOT - 1'b1);
-      update_en_q <= (frame_i.slot == UPDATE_SLOT - 1'b1);
+      power_shift_en_q <= (frame_i.slot == POWER_SHIFT_SLOT - 1'b1);
+      leak_low_en_q    <= (frame_i.slot == LEAK_LOW_SLOT - 1'b1);
+      leak_high_en_q   <= (frame_i.slot == LEAK_HIGH_SLOT - 1'b1);
+      growth_diff_en_q <= (frame_i.slot == GROWTH_DIFF_SLOT - 1'b1);
+      value_en_q       <= (frame_i.slot == VALUE_SLOT - 1'b1);
+      step_en_q        <= (frame_i.slot == STEP_SLOT - 1'b1);
+      update_en_q      <= (frame_i.slot == UPDATE_SLOT - 1'b1);
     end
   end
 
@@ -159,34 +183,94 @@ module mz_monitor
   assign value[PWR_E] = power_t'(err_square);
   assign value[PWR_ED] = value[PWR_R];
   assign unused_bits = ^{dg_square[SQ_SHIFT-1:0], residual_square[SQ_SHIFT-1:0],
-                         growth_step[GROWTH_AVG_W], frame_i.last};
+                         growth_step_q[GROWTH_AVG_W], frame_i.last};
 
+  // Copy the leak shift of each power. The shifts change only at a frame
+  // boundary and are first used in slot 1, so the copy a cycle late is
+  // exact, and it keeps the fan-out of the shifters off the register file.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      value_q <= '0;
-    end else if (value_en_q) begin
-      value_q <= value;
-    end
-  end
-
-  // Leak towards the new value with a rounding-down shift, the step a slot
-  // ahead of the update
-  always_comb begin
-    for (int i = 0; i < POWERS; i++) begin
-      diff[i] = diff_t'({1'b0, value_q[i]}) - diff_t'({1'b0, power_q[i]});
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= '0;
-    end else if (step_en_q) begin
+      shift_q <= '{default: '0};
+    end else begin
       for (int i = 0; i < POWERS; i++) begin
-        step_q[i] <= diff[i] >>> ((i == PWR_ED) ? ed_shift_i : mon_shift_i);
+        shift_q[i] <= (i == PWR_ED) ? ed_shift_i : mon_shift_i;
       end
     end
   end
 
+  // The update PWR + ((V - PWR) >>> K) is formed as
+  // (PWR - (PWR >> K) - 1) + (V >> K) + 1, less one where the bits that the
+  // shift drops are smaller in V than in PWR. Every shift has a slot of its
+  // own, and no carry runs over more than half a word in one cycle.
+
+  // Mark the bits that the shift drops. A legal shift drops at most
+  // MON_SHIFT_MAX bits, all of them in the low half.
+  always_comb begin
+    for (int i = 0; i < POWERS; i++) begin
+      for (int b = 0; b < HALF_W; b++) begin
+        low_mask[i][b] = (MON_SHIFT_W'(b) < shift_q[i]);
+      end
+    end
+  end
+
+  // Shift the old power, then form the leak PWR - (PWR >> K) - 1, low half
+  // first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_shifted_q <= '0;
+    end else if (power_shift_en_q) begin
+      for (int i = 0; i < POWERS; i++) begin
+        power_shifted_q[i] <= power_q[i] >> shift_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_q       <= '0;
+      leak_carry_q <= '0;
+    end else begin
+      for (int i = 0; i < POWERS; i++) begin
+        if (leak_low_en_q) begin
+          {leak_carry_q[i], leak_q[i][HALF_W-1:0]} <=
+              {1'b0, power_q[i][HALF_W-1:0]} + {1'b0, ~power_shifted_q[i][HALF_W-1:0]};
+        end
+        if (leak_high_en_q) begin
+          leak_q[i][POWER_W-1:HALF_W] <= power_q[i][POWER_W-1:HALF_W] +
+              ~power_shifted_q[i][POWER_W-1:HALF_W] + half_t'(leak_carry_q[i]);
+        end
+      end
+    end
+  end
+
+  // Shift the value and compare the bits that the shift drops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_shifted_q <= '0;
+      borrow_q        <= '0;
+    end else if (value_en_q) begin
+      for (int i = 0; i < POWERS; i++) begin
+        value_shifted_q[i] <= value[i] >> shift_q[i];
+        borrow_q[i] <= ((value[i][HALF_W-1:0] & low_mask[i]) <
+                        (power_q[i][HALF_W-1:0] & low_mask[i]));
+      end
+    end
+  end
+
+  // Add the low half of the shifted value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_low_q   <= '0;
+      sum_carry_q <= '0;
+    end else if (step_en_q) begin
+      for (int i = 0; i < POWERS; i++) begin
+        {sum_carry_q[i], sum_low_q[i]} <= {1'b0, leak_q[i][HALF_W-1:0]} +
+            {1'b0, value_shifted_q[i][HALF_W-1:0]} + (HALF_W + 1)'(!borrow_q[i]);
+      end
+    end
+  end
+
+  // Add the high half and update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       power_q <= '0;
@@ -194,7 +278,11 @@ module mz_monitor
       power_q <= '0;
     end else if (update_en_q) begin
       for (int i = 0; i < POWERS; i++) begin
-        power_q[i] <= power_q[i] + step_q[i][POWER_W-1:0];
+        power_q[i] <= {
+          leak_q[i][POWER_W-1:HALF_W] + value_shifted_q[i][POWER_W-1:HALF_W] +
+              half_t'(sum_carry_q[i]),
+          sum_low_q[i]
+        };
       end
     end
   end
@@ -213,13 +301,32 @@ module mz_monitor
     end
   end
 
-  // Average the growth in data mode, from zero at receive DATA symbol 0
-  assign growth_take = rx_data_i & (growth_seen_q | growth_valid_i);
-  assign growth = growth_valid_i ? growth_i : growth_q;
+  // Form the next average ahead of the update, one operation a slot. The
+  // decision unit gives the growth in slot 45, after the update, so the
+  // kept growth and the average hold from then to the update.
   assign growth_base = data_prev_q ? growth_avg_q : '0;
-  assign growth_diff = growth_diff_t'({growth, GROWTH_SCALE'(0)}) -
-                       growth_diff_t'({1'b0, growth_base});
-  assign growth_step = growth_diff >>> mon_shift_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      growth_diff_q <= '0;
+      growth_step_q <= '0;
+      growth_next_q <= '0;
+    end else begin
+      if (growth_diff_en_q) begin
+        growth_diff_q <= growth_diff_t'({growth_q, GROWTH_SCALE'(0)}) -
+                         growth_diff_t'({1'b0, growth_base});
+      end
+      if (value_en_q) begin
+        growth_step_q <= growth_diff_q >>> shift_q[PWR_D];
+      end
+      if (step_en_q) begin
+        growth_next_q <= growth_base + growth_step_q[GROWTH_AVG_W-1:0];
+      end
+    end
+  end
+
+  // Average the growth in data mode, from zero at receive DATA symbol 0
+  assign growth_take = rx_data_i & growth_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,7 +338,7 @@ module mz_monitor
     end else if (update_en_q) begin
       data_prev_q <= rx_data_i;
       if (growth_take) begin
-        growth_avg_q <= growth_base + growth_step[GROWTH_AVG_W-1:0];
+        growth_avg_q <= growth_next_q;
       end else if (rx_data_i) begin
         growth_avg_q <= growth_base;
       end
