@@ -85,27 +85,35 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -1.55 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,124,322 cells).
-                                estimate; -1.31 ns on the Two rounds of pipelining were made:
-                                design before the         operand registers in front of every
-                                decision unit and         multiply of the echo lanes, the
-                                sequencer joined          precoder and the step control,
-                                                          carry-save rows across the first
-                                                          multiply stage, and every slot
-                                                          strobe from a flop decoded one slot
-                                                          ahead. The worst netlist paths left
-                                                          are the monitors' 32-bit power
-                                                          update in the control unit (60
-                                                          levels), the first stage of the
-                                                          equalizer's update multipliers and
-                                                          the echo lane's carry-propagate
-                                                          addition. The worst path takes
-                                                          13.62 ns, of which 7.45 ns are cell
-                                                          delay and 6.17 ns the wire-load
-                                                          estimate. Figures move by up to
-                                                          0.9 ns between runs of nearly the
-                                                          same design.
+96 MHz at the slow corner,      -1.55 ns worst setup      Measured by ``make synth``
+full design                     slack by the synthesis    (1,124,322 cells) before the
+                                estimate; -1.31 ns on the monitors' power update was split
+                                design before the         into half-word additions. Two
+                                decision unit and         rounds of pipelining were made
+                                sequencer joined          before that run: operand registers
+                                                          in front of every multiply of the
+                                                          echo lanes, the precoder and the
+                                                          step control, carry-save rows
+                                                          across the first multiply stage,
+                                                          and every slot strobe from a flop
+                                                          decoded one slot ahead. The worst
+                                                          netlist paths of that run were the
+                                                          monitors' 32-bit power update in
+                                                          the control unit (60 levels), the
+                                                          first stage of the equalizer's
+                                                          update multipliers and the echo
+                                                          lane's carry-propagate addition.
+                                                          The worst path took 13.62 ns, of
+                                                          which 7.45 ns were cell delay and
+                                                          6.17 ns the wire-load estimate.
+                                                          ``make synth-reduced`` on the
+                                                          present design meets the clock by
+                                                          0.18 ns by the estimate, and no
+                                                          monitor path is among its ten worst
+                                                          netlist paths. ``make synth`` has
+                                                          not been run again. Figures move by
+                                                          up to 0.9 ns between runs of nearly
+                                                          the same design.
 Data-mode acceptance            Not measured              Slicer MSE within 0.5 dB of the
                                                           floating-point model and decoded
                                                           bits equal to the C trellis decoder
