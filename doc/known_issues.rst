@@ -29,8 +29,8 @@ fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
 and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failures of ``b2b_duplex_short`` and
 ``b2b_data_short`` lie in the link itself: the model fails in the same
-way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate`` and ``b2b_postcursor`` pass.
+way. ``b2b_startup``, ``b2b_l1_frame0_to_*`` (the late runs included),
+``b2b_l1_frame1_to_*``, ``b2b_l2_rate`` and ``b2b_postcursor`` pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -61,11 +61,6 @@ Test                        Stimulus, expected and seen
 ``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
                             frame 14,364, and one pair differs from the model in y
                             and e from about symbol 14,500.
-``b2b_l1_frame0_to_*_late`` One chip 1,500 symbols late. Two pairs enter DATA one
-                            frame before the sequencer model (frame 15,047 against
-                            SWITCHOVER in the model). The model and the design read
-                            the DATA entry differently when the receiver is in data
-                            mode before SWITCHOVER.
 ``b2b_los_master``,         The test writes shaper bank 0 while it is in use, and the
 ``b2b_los_slave``           write completes with PSLVERR as the interface
                             specification gives. The test's own error, not yet
