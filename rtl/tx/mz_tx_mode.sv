@@ -86,8 +86,8 @@ module mz_tx_mode
   end
 
   // Count DATA symbols of this run. The control unit tells at the boundary
-  // whether the next frame forms DATA, so the index is zero from the first
-  // frame after a run rather than one frame later.
+  // whether the next frame forms DATA, so that the index is zero through the
+  // first frame after a run.
   always_comb begin
     data_index_d = '0;
     if (data_next_i && (kind == KIND_DATA)) begin
