@@ -36,12 +36,6 @@ feedback equalizer until the equalizer starts.
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
 =========================== ==========================================================
-``tx_data_index``           One pair committed to manual DATA, then to IDLE.
-                            Expected: ``TX_DATA_INDEX`` reads zero through the first
-                            IDLE frame. Seen: it still reads the length of the run in
-                            that frame and is zero from the next. The transmitter
-                            learns that the next symbol is not a DATA symbol only at
-                            the boundary itself.
 ``b2b_duplex_short``        Manual bring-up on the short loop with NEXT. Expected: the
                             full-duplex ERLE stays near the training ERLE. Seen: it
                             falls from 43 to 48 dB at the end of echo training to 14
@@ -118,11 +112,6 @@ decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
 ``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
                             frame 14,364, and one pair differs from the model in y
                             and e from about symbol 14,500.
-``b2b_l1_frame0_to_*_late`` One chip 1,500 symbols late. Two pairs enter DATA one
-                            frame before the sequencer model (frame 15,047 against
-                            SWITCHOVER in the model). The model and the design read
-                            the DATA entry differently when the receiver is in data
-                            mode before SWITCHOVER.
 ``b2b_los_master``,         The test writes shaper bank 0 while it is in use, and the
 ``b2b_los_slave``           write completes with PSLVERR as the interface
                             specification gives. The test's own error, not yet
@@ -142,41 +131,45 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -1.55 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,124,322 cells).
-                                estimate; -1.31 ns on the Two rounds of pipelining were made:
-                                design before the         operand registers in front of every
-                                decision unit and         multiply of the echo lanes, the
-                                sequencer joined          precoder and the step control,
-                                                          carry-save rows across the first
-                                                          multiply stage, and every slot
-                                                          strobe from a flop decoded one slot
-                                                          ahead. The worst netlist paths left
-                                                          are the monitors' 32-bit power
-                                                          update in the control unit (60
-                                                          levels), the first stage of the
-                                                          equalizer's update multipliers and
-                                                          the echo lane's carry-propagate
-                                                          addition. The worst path takes
-                                                          13.62 ns, of which 7.45 ns are cell
-                                                          delay and 6.17 ns the wire-load
-                                                          estimate. Figures move by up to
-                                                          0.9 ns between runs of nearly the
-                                                          same design.
-Data-mode acceptance            Met on the short loop at  Slicer MSE within 0.5 dB of the
-                                3 bits by the model       floating-point model and decoded
-                                (``make b2b-model``,      bits equal to the C trellis decoder
-                                seeds 1 to 8) and by the  on every test loop. On the short
-                                design's payload in       loop at 4 to 6 bits the model's
-                                ``b2b_data_short``        link errs (``make b2b-model`` with
-                                                          ``-bits``), because the slicer
-                                                          error of -35 dB after the
-                                                          shortened training is uniform at
-                                                          5 and 6 bits. The medium and long
-                                                          loops do not train (slicer MSE
-                                                          near -1 dB in DUPLEX_TRAIN on the
-                                                          medium loop) and their float
-                                                          reference diverges.
+96 MHz at the slow corner,      -1.55 ns worst setup      Measured by ``make synth``
+full design                     slack by the synthesis    (1,124,322 cells) before the
+                                estimate; -1.31 ns on the monitors' power update was split
+                                design before the         into half-word additions. Two
+                                decision unit and         rounds of pipelining were made
+                                sequencer joined          before that run: operand registers
+                                                          in front of every multiply of the
+                                                          echo lanes, the precoder and the
+                                                          step control, carry-save rows
+                                                          across the first multiply stage,
+                                                          and every slot strobe from a flop
+                                                          decoded one slot ahead. The worst
+                                                          netlist paths of that run were the
+                                                          monitors' 32-bit power update in
+                                                          the control unit (60 levels), the
+                                                          first stage of the equalizer's
+                                                          update multipliers and the echo
+                                                          lane's carry-propagate addition.
+                                                          The worst path took 13.62 ns, of
+                                                          which 7.45 ns were cell delay and
+                                                          6.17 ns the wire-load estimate.
+                                                          ``make synth-reduced`` on the
+                                                          present design meets the clock by
+                                                          0.18 ns by the estimate, and no
+                                                          monitor path is among its ten worst
+                                                          netlist paths. ``make synth`` has
+                                                          not been run again. Figures move by
+                                                          up to 0.9 ns between runs of nearly
+                                                          the same design.
+Data-mode acceptance            Not measured              Slicer MSE within 0.5 dB of the
+                                                          floating-point model and decoded
+                                                          bits equal to the C trellis decoder
+                                                          on every test loop: the link does
+                                                          not yet carry data back to back
+                                                          (``b2b_data_short``). The model's
+                                                          self-test measures the fixed-point
+                                                          chain 0.35 dB from the
+                                                          floating-point chain on a synthetic
+                                                          channel (``make selftest``).
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not
