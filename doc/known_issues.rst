@@ -32,8 +32,13 @@ decoder in every beat, so the failures of ``b2b_duplex_short`` and
 ``b2b_data_short`` lay in the link itself. Until the step control follows
 the echo canceller specification, every test that reaches DUPLEX_TRAIN,
 DFE_EXPORT, SWITCHOVER or DATA differs from the model from that state on.
-The back-to-back tests were not run again except ``b2b_duplex_short`` and
-``b2b_duplex_medium``.
+Of the back-to-back tests, ``b2b_duplex_short``, ``b2b_duplex_medium``,
+``b2b_startup``, ``b2b_postcursor``, ``b2b_l1_frame0_to_*``,
+``b2b_l1_frame1_to_*`` and ``b2b_l2_rate`` were run again, and each of the
+last five kinds, which passed before, now differs from the model from the
+first DUPLEX_TRAIN update (residual_0 of master pair 0 at symbol 6504 in the
+sequencer runs, symbol 13185 in ``b2b_postcursor``). The others were not
+run again.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
