@@ -42,12 +42,17 @@ Test                        Stimulus, expected and seen
                             that frame and is zero from the next. The transmitter
                             learns that the next symbol is not a DATA symbol only at
                             the boundary itself.
-``b2b_duplex_short``        Manual bring-up on the short loop with NEXT. Expected: the
-                            full-duplex ERLE stays near the training ERLE. Seen: it
-                            falls from 43 to 48 dB at the end of echo training to 14
-                            to 16 dB in DUPLEX_TRAIN on every pair, and slave pair 0
-                            misconverges (slicer MSE -12 dB). The design equals the
-                            model.
+``b2b_duplex_short``        Manual bring-up on the short loop without NEXT. Expected:
+                            the full-duplex ERLE within 1 dB of the training ERLE.
+                            Seen: 38.1 to 41.7 dB on the master's pairs after 45.6 to
+                            47.8 dB, and 13.8 to 22.0 dB on the slave's after 42.6 to
+                            42.9 dB, with the slicer MSE at -28.4 to -35.7 dB, each
+                            equal to its float reference. The design equals the
+                            model. Before the decision source was normalized by the
+                            filtered symbols, the ERLE was 14 to 16 dB on every pair
+                            and slave pair 0 stayed at -12 dB. The slave loses most
+                            because its timing loop moves the sampling phase in
+                            FAR_TRAIN after its echo training (see the weaknesses).
 ``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Every
                             pair carries data: no beat differs from the far end's
                             payload, the slicer MSE of every pair (-34.3 to
@@ -94,27 +99,16 @@ Test                        Stimulus, expected and seen
 ``b2b_duplex_medium``       limit (1,211,291 on master pair 0). Before the step
                             control was normalized by the filtered symbols, the
                             decision update diverged (full-duplex ERLE -13 dB, slicer
-                            MSE -2 dB against 5 dB of the floating-point model). Since,
-                            it no longer diverges, and the design differs from the
-                            model from the first DUPLEX_TRAIN symbol. The timing loop
-                            has no good stable phase on this loop (see the
-                            weaknesses).
-Top-level tests in the      Every top-level test that runs a pair in DUPLEX_TRAIN,
-decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
-                            ``apb_regs``, ``coef_resets``, ``dac_underflow_align``,
-                            ``fifo_rate_offset``, ``los_ref_move``,
-                            ``pll_ref_failover``, ``reset_mid_traffic``,
-                            ``rx_commit_index``, ``rx_decision_echo``,
-                            ``rx_path_metrics``, ``rx_payload_backpressure``,
-                            ``rx_snapshot_loops``, ``seq_erle``, ``tx_bank_swap``,
-                            ``tx_data_index``, ``tx_long_jitter``,
-                            ``tx_modulo_boundary``, ``tx_pam_all``,
-                            ``tx_training_export`` and ``tx_underrun`` (seed 1, each
-                            run once). Expected: P and g equal to the model. Seen: the
-                            design still forms P from x and g with mu 2^31 / D there,
-                            for example g saturated against 0xaac0000 of the model at
-                            P = 0, and P 0x20000000 against 0x1fe00701 in the first
-                            DUPLEX_TRAIN frame of ``rx_decision_echo``.
+                            MSE -2 dB against 5 dB of the floating-point model). Now
+                            the design equals the model and each slicer MSE is within
+                            0.4 dB of its float reference in ``b2b_duplex_medium``,
+                            but the full-duplex ERLE is 15.0 to 16.2 dB on the
+                            master's pairs after 44.1 to 45.8 dB, and 2.0 to 6.6 dB on
+                            the slave's after 42.8 to 43.0 dB, where the slicer MSE
+                            is -9.0 to -10.2 dB and the slicer input power falls by
+                            3.1 to 4.2 dB. The timing loop has no good stable phase on
+                            this loop (see the weaknesses). ``b2b_data_medium`` was not
+                            run again.
 ``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
                             frame 14,364, and one pair differs from the model in y
                             and e from about symbol 14,500.
