@@ -239,15 +239,19 @@ Link and back-to-back testbench
   vanishes. Measured on the model with the sampling phase held at eight
   values, the only stable phase on the short loop lies at the edge where
   the eye closes (slicer MSE -12 dB one eighth of a symbol away from -22 dB),
-  which is where slave pair 0 of ``b2b_duplex_short`` ends, and on the medium
-  loop it is the phase with the worst MSE (-12 dB against -18 dB). The loop
+  which is where slave pair 0 of ``b2b_duplex_short`` ended with the
+  reference tap at 0.8 of the cursor, and on the medium loop it is the
+  phase with the worst MSE (-12 dB against -18 dB). The loop
   also moves the phase after the echo canceller was trained, most in the
   slave's FAR_TRAIN after its final ECHO_TRAIN (0.08 symbol on the short
   loop), which alone lowers the ERLE from 46 to 18 dB with the canceller
   frozen. With the phase held, the full-duplex ERLE of the model stays at
   35 to 41 dB on the short and medium loops. None of twelve settings of
   ``RX_TIMING.KP`` (8 to 12), ``KI`` and ``I_EN`` tried on the model removes
-  this.
+  this. The figures of this item and the next come from runs of the C model
+  and the back-to-back channel alone, with the reference tap at 0.8 of the
+  cursor, by a harness that is not kept in the repository, so no make
+  target reproduces them.
 - With the decision source normalized, its update in DUPLEX_TRAIN settles
   where the residual echo is a few percent of the slicer error, so the
   full-duplex ERLE follows the slicer MSE of training (-25 dB on the short
