@@ -272,7 +272,7 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
   f->a_last = a;
   memmove(&f->decisions[1], &f->decisions[0],
           (RXD_DEC_HISTORY - 1) * sizeof(f->decisions[0]));
-  f->decisions[0] = a;
+  f->decisions[0] = *y >= 0 ? RXD_HALF : -RXD_HALF;
   f->source = source;
   f->guard = guard != 0;
   f->prev_state = state;

@@ -502,9 +502,13 @@ void mz_model_rxd_symbol(int pair, int ffe_on, int snap_ffe, int snap_dfe,
   r->y_last = *y;
   r->a_last = *a;
   r->prev_state = state;
+
+  /* Keep the sign of y(n) in the history, also for a data-mode decision,
+     so that the feedback sum after data mode sees +0.5 for every
+     non-negative tentative decision */
   memmove(&r->decisions[1], &r->decisions[0],
           (RXD_DEC_HISTORY - 1) * sizeof(r->decisions[0]));
-  r->decisions[0] = *a;
+  r->decisions[0] = *y >= 0 ? RXD_HALF : -RXD_HALF;
 
   /* Filtered symbols and decision deltas with the taps that formed z(n) */
   for (i = 0; i < FFE_TAPS; i++) m->ffe[i] = rxd_tap_value(r, c, i);

@@ -2417,6 +2417,19 @@ static void test_rx_slicers(void) {
     check("manual DATA is data mode", l.d.rx_data, 1);
     check("receive DATA symbol index", mz_model_rxd_data_index(l.near), n);
   }
+
+  /* A data-mode decision above +0.5 enters the history as +0.5 */
+  link_start(&l, MASTER);
+  mz_model_rxd_write_dfe(l.near, 1, 1000 * 128);
+  send(l.near, ST_IDLE, 3, 0, 0, 0, 0);
+  l.rx = receive(l.near, ST_DATA, 0, 4096, 1, 0, 0, 0);
+  l.d = decide(l.near, 0, 0, 0, 3);
+  check("tentative decision of y = 4096 at 3 bits", l.d.a, 6144);
+  send(l.near, ST_DATA, 3, 0, 0, 0, 0);
+  l.rx = receive(l.near, ST_SILENCE, 0, 0, 1, 0, 0, 0);
+  l.d = decide(l.near, 0, 0, 0, 3);
+  check("training mode after DATA", l.d.rx_data, 0);
+  check("feedback sum after DATA takes +0.5 for that decision", l.d.y, -1000);
 }
 
 static void test_rx_timing(void) {
