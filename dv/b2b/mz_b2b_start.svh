@@ -109,6 +109,32 @@ class mz_b2b_startup extends mz_b2b_test;
     write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT);
   endtask
 
+  // Both shaper banks of one pair again, in the design and the model, after
+  // the pair reset has cleared them. Bank 0 is in use after the reset and
+  // refuses writes, so bank 1 is loaded and swapped in before bank 0.
+  task reload_shaper(int c, int p);
+    int shaper[$];
+    logic [31:0] data;
+    read_case(B2B_SHAPER, shaper);
+
+    // Load the idle bank and swap it in
+    foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK1 + 4 * j), 32'(shaper[j]));
+    write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_SHP_SWAP);
+    frames(2);
+    read_ok(c, pair_addr(p, REG_STATUS), data);
+    check(data[STATUS_SHP_BANK], $sformatf(
+          "%s: STATUS.SHP_BANK reads 0 after the swap", env.ends[c][p].label));
+
+    // Load bank 0, now idle
+    foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
+    if (env.ends[c][p].model_pair >= 0) begin
+      foreach (shaper[j]) begin
+        mz_model_write_shp(env.ends[c][p].model_pair, 0, j, shaper[j]);
+        mz_model_write_shp(env.ends[c][p].model_pair, 1, j, shaper[j]);
+      end
+    end
+  endtask
+
   // SEQ_CTRL.ENABLE on every pair of one chip
   task enable_chip(int c);
     longint unsigned done_cycle;
@@ -290,21 +316,6 @@ class mz_b2b_loss extends mz_b2b_startup;
     budget += longint'(2 * B2B_SEQ_QUIET + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 +
                        B2B_SEQ_SETTLE + 2 * B2B_SEQ_LOS_COUNT + 600) * TB_SLOTS;
   endfunction
-
-  // Both shaper banks of one pair again, in the design and the model, after
-  // the pair reset has cleared them
-  task reload_shaper(int c, int p);
-    int shaper[$];
-    read_case(B2B_SHAPER, shaper);
-    foreach (shaper[j]) begin
-      write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
-      write_ok(c, pair_addr(p, B2B_SHP_BANK1 + 4 * j), 32'(shaper[j]));
-      if (env.ends[c][p].model_pair >= 0) begin
-        mz_model_write_shp(env.ends[c][p].model_pair, 0, j, shaper[j]);
-        mz_model_write_shp(env.ends[c][p].model_pair, 1, j, shaper[j]);
-      end
-    end
-  endtask
 
   // Slave chip reference and hold in slot 40 of every frame
   task watch_reference();
@@ -733,6 +744,8 @@ class mz_b2b_uc4 extends mz_b2b_startup;
     write_at(1, pair_addr(changed_pair, REG_PAIR_CMD), 1 << CMD_RESET, done_cycle);
     env.ends[1][changed_pair].pair_reset(frame_of(done_cycle));
     tb_info($sformatf("slave pair %0d: reset in frame %0d", changed_pair, frame_of(done_cycle)));
+    frames(3);
+    reload_shaper(1, changed_pair);
     frames(data_symbols);
     frames(B2B_TRACEBACK + 4);
 
