@@ -686,6 +686,7 @@ class mz_b2b_uc4 extends mz_b2b_startup;
     longint unsigned done_cycle;
     longint unsigned index;
     int differences;
+    longint unsigned change_frame;
     mz_b2b_end snap_end;
 
     start_sequencers();
@@ -697,6 +698,7 @@ class mz_b2b_uc4 extends mz_b2b_startup;
       return;
     end
     frames(data_symbols / 2);
+    change_frame = env.frame;
 
     // Change the rate of the master's transmitter and the slave's receiver
     write_ok(0, pair_addr(changed_pair, REG_RATE), {21'h0, 3'(plan.rx_bits), 5'h0, 3'(4)});
@@ -756,7 +758,7 @@ class mz_b2b_uc4 extends mz_b2b_startup;
         if (p == changed_pair) continue;
         check(
             e.design_state == ST_DATA && e.transitions.size() != 0 &&
-                e.transition_frames[$] < index,
+                e.transition_frames[$] < change_frame,
             $sformatf("%s: left DATA while pair %0d changed", e.label, changed_pair));
       end
     end
