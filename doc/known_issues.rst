@@ -30,7 +30,7 @@ and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failures of ``b2b_duplex_short`` and
 ``b2b_data_short`` lie in the link itself: the model fails in the same
 way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate`` and ``b2b_postcursor`` pass.
+``b2b_l2_rate``, ``b2b_uc4`` and ``b2b_postcursor`` pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -79,8 +79,6 @@ Test                        Stimulus, expected and seen
 ``b2b_uc1``                 The testbench's counter reads spread over two frames,
                             and master pair 0 differs from the model in y and e
                             from symbol 14,452.
-``b2b_uc4``                 Master pairs 0 to 2 leave DATA while pair 3 changes
-                            rate, swaps its bank or is reset.
 ``b2b_rx_backpressure``     The testbench's receive FIFO reference reaches 15 beats
                             where the test expects 16 before it holds the sink.
 =========================== ==========================================================
@@ -126,11 +124,6 @@ Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not
                                                           reach data at 128-PAM.
-Use case 4, changes under       Not met                   ``b2b_l2_rate`` (a rate change at
-traffic back to back                                      one DATA index, every beat compared)
-                                                          passes, but in ``b2b_uc4`` the other
-                                                          pairs leave DATA while one pair
-                                                          changes.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it
