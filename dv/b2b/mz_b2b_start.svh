@@ -24,6 +24,7 @@ localparam int B2B_SNAP_EC_TAPS = 16;
 // Use case 1 runs 2,000 DATA symbols in CI, and the required 40,000 with +FULL
 localparam int B2B_UC1_SYMBOLS = 40000;
 localparam int B2B_UC1_CI_SYMBOLS = 2000;
+localparam int B2B_UC1_READ_SLOT = 6;
 localparam int unsigned B2B_UC1_COUNTERS[3] = '{
     REG_CNT_DAC_UNDER,
     REG_CNT_ADC_OVER,
@@ -554,27 +555,39 @@ class mz_b2b_uc1 extends mz_b2b_startup;
     budget += longint'(run_symbols) * TB_SLOTS;
   endfunction
 
-  // Work counters of every pair: the last pass, and the totals over a run
+  // Work counters of every pair: the last pass, and the totals over a run.
+  // The counters of a pass are loaded at the edge that ends slot 4, so the
+  // four reads of one pair are made from slot 6 of one frame, and the chips
+  // are read in parallel.
   task read_totals(output longint unsigned prod[B2B_CHIPS][TB_PAIRS],
-                   output longint unsigned upd[B2B_CHIPS][TB_PAIRS], output longint unsigned frame);
+                   output longint unsigned upd[B2B_CHIPS][TB_PAIRS],
+                   output longint unsigned frame[B2B_CHIPS][TB_PAIRS]);
+    fork
+      read_chip_totals(0, prod[0], upd[0], frame[0]);
+      read_chip_totals(1, prod[1], upd[1], frame[1]);
+    join
+  endtask
+
+  task read_chip_totals(int c, output longint unsigned prod[TB_PAIRS],
+                        output longint unsigned upd[TB_PAIRS],
+                        output longint unsigned frame[TB_PAIRS]);
     logic [31:0] data;
-    to_slot(24);
-    frame = env.frame;
-    for (int c = 0; c < B2B_CHIPS; c++) begin
-      for (int p = 0; p < TB_PAIRS; p++) begin
-        read_ok(c, pair_addr(p, REG_EC_PROD_TOTAL), data);
-        prod[c][p] = data;
-        read_ok(c, pair_addr(p, REG_EC_UPD_TOTAL), data);
-        upd[c][p] = data;
-        read_ok(c, pair_addr(p, REG_EC_PROD_LAST), data);
-        check(data == B2B_EC_PRODUCTS, $sformatf(
-              "%s: EC_PROD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
-        read_ok(c, pair_addr(p, REG_EC_UPD_LAST), data);
-        check(data == B2B_EC_PRODUCTS, $sformatf(
-              "%s: EC_UPD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
-      end
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      to_slot(B2B_UC1_READ_SLOT);
+      frame[p] = env.frame;
+      read_ok(c, pair_addr(p, REG_EC_PROD_TOTAL), data);
+      prod[p] = data;
+      read_ok(c, pair_addr(p, REG_EC_UPD_TOTAL), data);
+      upd[p] = data;
+      read_ok(c, pair_addr(p, REG_EC_PROD_LAST), data);
+      check(data == B2B_EC_PRODUCTS, $sformatf(
+            "%s: EC_PROD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+      read_ok(c, pair_addr(p, REG_EC_UPD_LAST), data);
+      check(data == B2B_EC_PRODUCTS, $sformatf(
+            "%s: EC_UPD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+      check(env.frame == frame[p], $sformatf(
+            "testbench: the counter reads of %s spread over two frames", env.ends[c][p].label));
     end
-    check(env.frame == frame, "testbench: the counter reads spread over two frames");
   endtask
 
   task body();
@@ -582,8 +595,8 @@ class mz_b2b_uc1 extends mz_b2b_startup;
     longint unsigned upd0[B2B_CHIPS][TB_PAIRS];
     longint unsigned prod1[B2B_CHIPS][TB_PAIRS];
     longint unsigned upd1[B2B_CHIPS][TB_PAIRS];
-    longint unsigned first;
-    longint unsigned last;
+    longint unsigned first[B2B_CHIPS][TB_PAIRS];
+    longint unsigned last[B2B_CHIPS][TB_PAIRS];
     logic [31:0] data;
 
     tb_info($sformatf(
@@ -611,13 +624,14 @@ class mz_b2b_uc1 extends mz_b2b_startup;
         mz_b2b_end e = env.ends[c][p];
         longint unsigned products = (prod1[c][p] - prod0[c][p]) & 32'hFFFF_FFFF;
         longint unsigned updates = (upd1[c][p] - upd0[c][p]) & 32'hFFFF_FFFF;
-        longint unsigned expected = (last - first) * B2B_EC_PRODUCTS;
+        longint unsigned symbols = last[c][p] - first[c][p];
+        longint unsigned expected = symbols * B2B_EC_PRODUCTS;
         tb_info($sformatf(
                 "%s: %0d products and %0d updates over %0d symbols, slicer MSE %.2f dB, float model %.2f dB",
                 e.label,
                 products,
                 updates,
-                last - first,
+                symbols,
                 e.mse_design_db(),
                 e.mse_float_db()
                 ));
