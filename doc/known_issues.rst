@@ -76,9 +76,16 @@ Test                        Stimulus, expected and seen
 ``b2b_los_slave``           write completes with PSLVERR as the interface
                             specification gives. The test's own error, not yet
                             corrected, so loss of signal back to back is not tested.
-``b2b_uc1``                 The testbench's counter reads spread over two frames,
-                            and master pair 0 differs from the model in y and e
-                            from symbol 14,452.
+``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
+                            Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
+                            Seen: every pair reaches DATA (frame 12,951), but the
+                            slicer error is uniform (-46.8 dB on slave pairs 2 and
+                            3), so the link carries no data, and every pair leaves
+                            DATA through the loss detector between frames 14,444
+                            and 14,503. The updates stop there (1,153,536 on master
+                            pair 0, 1,502 passes). ``EC_PROD_TOTAL`` grows by
+                            exactly 768 per symbol. The design equals the model in
+                            every state and compared value.
 ``b2b_rx_backpressure``     The testbench's receive FIFO reference reaches 15 beats
                             where the test expects 16 before it holds the sink.
 =========================== ==========================================================
@@ -122,8 +129,10 @@ Data-mode acceptance            Not measured              Slicer MSE within 0.5 
                                                           channel (``make selftest``).
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
-                                                          ``+FULL``), but the link does not
-                                                          reach data at 128-PAM.
+                                                          ``+FULL``). The link reaches DATA
+                                                          at 128-PAM but carries no data,
+                                                          and leaves DATA after about 1,500
+                                                          symbols.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it
