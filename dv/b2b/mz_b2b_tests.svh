@@ -295,11 +295,14 @@ class mz_b2b_backpressure extends mz_b2b_test;
     budget = (b2b_plan_frames(plan) + 1000) * TB_SLOTS;
   endfunction
 
+  // Release after the entry slot, not at the boundary, so that the hold
+  // spans one beat entry per symbol held
   task hold_sink(int symbols);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) env.rx_hold[c][p] = 1;
     end
     frames(symbols);
+    to_slot(B2B_BEAT_ENTRY_SLOT + 1);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) env.rx_hold[c][p] = 0;
     end
