@@ -30,7 +30,8 @@ and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failures of ``b2b_duplex_short`` and
 ``b2b_data_short`` lie in the link itself: the model fails in the same
 way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate``, ``b2b_uc4`` and ``b2b_postcursor`` pass.
+``b2b_l2_rate``, ``b2b_uc4``, ``b2b_rx_backpressure`` and ``b2b_postcursor``
+pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -86,8 +87,6 @@ Test                        Stimulus, expected and seen
                             pair 0, 1,502 passes). ``EC_PROD_TOTAL`` grows by
                             exactly 768 per symbol. The design equals the model in
                             every state and compared value.
-``b2b_rx_backpressure``     The testbench's receive FIFO reference reaches 15 beats
-                            where the test expects 16 before it holds the sink.
 =========================== ==========================================================
 
 Targets not met
