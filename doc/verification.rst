@@ -711,12 +711,19 @@ order. Every change is printed with its frame, and the model's monitors are
 printed at each of its moves.
 
 A drop corrupts the channel at the receiving end of pairs 0 and 1 by
-inverting the far-end part of each ADC sample for the symbols chosen, taken
-four symbols after the far end's model sends them. For an export frame the
-burst covers its bits 500 to 523, inside the coefficient field, so that the
-frame is received with a bad CRC. For the marker it inverts 12 single
-symbols, 8 apart from bit 20, within the 16 errors that the marker detector
-accepts. ``+DROP_TO`` names the receiving chip (0 master, 1 slave),
+inverting the far-end part of each ADC sample for the symbols chosen. The
+samples are taken 25 frames after the far end's model forms the symbol,
+because on the short loop a symbol is decided 32 frames after it is formed
+and the samples that carry it to the slicer are written seven frames before
+the decision. For an export frame the burst covers its bits 500 to
+523, inside the coefficient field, so that the frame is received with a
+bad CRC. For the marker it inverts 4 single symbols, 8 apart from bit 20.
+The training descrambler turns each wrong decision into three bit errors,
+so the marker arrives with at most 12 of the 16 errors that the detector
+accepts. Inverting the samples of one frame leaves the slicer input near
+zero, so not every corrupted symbol is decided wrongly. The test prints how
+many were, at the lag of the agreement report, and fails if none was.
+``+DROP_TO`` names the receiving chip (0 master, 1 slave),
 ``+DROP_FRAME`` the index of the far end's export frame, ``+DROP_MARKER``
 the marker, and ``+LATE`` with ``+LATE_BY`` lengthens one chip's
 ``SEQ_SEG5`` to change the order of arrival.
@@ -768,8 +775,8 @@ Test                      What it checks
                           (``_to_slave``) or the master (``_to_master``). The drop
                           must take place, and the model must count the frame as
                           bad.
-``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 errors in the marker on the
-                          way to one chip
+``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 bit errors in the marker on
+                          the way to one chip
 ``b2b_l1_*_late``         The first export frame dropped on the way to one chip,
                           with the other chip's ``SEQ_SEG5`` 1,500 symbols longer,
                           so that the frames of the two ends arrive in the other

@@ -38,8 +38,12 @@ localparam int B2B_EXPORT_LAST = 1079;
 localparam int B2B_HEADER_ACK = 'h10;
 
 // Drops: a burst inside the coefficient field of one export frame, or
-// single symbols of the marker, up to the 16 errors that it tolerates
-localparam int B2B_DROP_DELAY = 4;
+// single symbols of the marker. The delay picks the frame whose ADC samples
+// carry the far-end symbol to the slicer. On the short loop a symbol is
+// decided 32 frames after it is formed, and its samples are written seven
+// frames before the decision, ahead of the ADC FIFO and the equalizer's
+// reference tap.
+localparam int B2B_DROP_DELAY = 25;
 localparam int B2B_DROP_KEEP = 64;
 
 // Decision agreement report: symbols kept, lags searched, report window
@@ -50,7 +54,9 @@ localparam int B2B_DROP_FIRST = 500;
 localparam int B2B_DROP_SYMBOLS = 24;
 localparam int B2B_MARKER_FIRST = 20;
 localparam int B2B_MARKER_STRIDE = 8;
-localparam int B2B_MARKER_ERRORS = 12;
+// The training descrambler turns each symbol error into three bit errors,
+// so four symbols give 12 of the 16 errors that the marker detector accepts
+localparam int B2B_MARKER_ERRORS = 4;
 
 // Registers of the receive units
 localparam int unsigned REG_RX_FFE_CTRL = 'h148;

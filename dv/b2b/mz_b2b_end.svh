@@ -110,6 +110,9 @@ class mz_b2b_end;
   longint rx_rate_index = -1;
   int rx_rate_bits;
   longint unsigned drops_made;
+  int decision_lag = -1;
+  bit dropped[longint unsigned];
+  longint unsigned drop_hits;
 
   // Model decisions against the far end's symbols, at every lag
   bit sent_high[B2B_AGREE_HISTORY];
@@ -602,8 +605,10 @@ class mz_b2b_end;
     agree_symbols++;
     if (agree_symbols < B2B_AGREE_WINDOW) return;
 
-    // Report the best lag of the window
+    // Report the best lag of the window. The decision of symbol n matches
+    // sent_high[n - lag], which holds far-end symbol n - lag + 1.
     foreach (agree[lag]) if (agree[lag] > agree[best]) best = lag;
+    decision_lag = best - 1;
     tb_info($sformatf(
             "%s: %s, %0d of %0d model decisions match the far end's symbols %0d frames back",
             label,
@@ -673,7 +678,21 @@ class mz_b2b_end;
       drop_on = pos >= B2B_MARKER_FIRST && (pos - B2B_MARKER_FIRST) % B2B_MARKER_STRIDE == 0 &&
           (pos - B2B_MARKER_FIRST) / B2B_MARKER_STRIDE < B2B_MARKER_ERRORS;
     end
-    if (drop_on) drops_made++;
+    if (drop_on) begin
+      drops_made++;
+      dropped[f] = 1;
+    end
+  endfunction
+
+  // Model decision of a far-end symbol whose samples a drop inverted,
+  // against the symbol sent, at the lag of the agreement report
+  function void track_drop(mz_b2b_end far, longint unsigned n);
+    longint unsigned f;
+    if (model_pair < 0 || far.model_pair < 0 || decision_lag < 0 || n <= decision_lag) return;
+    f = n - decision_lag;
+    if (!dropped.exists(f)) return;
+    dropped.delete(f);
+    if ((model_a >= 0) != far.sent_high[(f-1)%B2B_AGREE_HISTORY]) drop_hits++;
   endfunction
 
   // Pair reset written in frame n: in reset through frame n + 1

@@ -144,6 +144,7 @@ class mz_b2b_env;
         for (int p = 0; p < TB_PAIRS; p++) begin
           ends[c][p].plan_drop(ends[1-c][p], frame + 1);
           ends[c][p].track_agreement(ends[1-c][p], frame);
+          ends[c][p].track_drop(ends[1-c][p], frame);
         end
       end
     end

@@ -273,7 +273,21 @@ class mz_b2b_startup extends mz_b2b_test;
     if (drop_to < 0) return;
     for (int p = 0; p < TB_PAIRS; p++) made += env.ends[drop_to][p].drops_made;
     check(made > 0, "the planned drop never took place, so the test shows nothing");
-    if (!drop_marker) begin
+    if (drop_marker) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[drop_to][p];
+        if (e.model_pair < 0) continue;
+        tb_info($sformatf(
+                "%s: %0d of %0d corrupted marker symbols decided wrongly, %0d frames from sending",
+                e.label,
+                e.drop_hits,
+                e.drops_made,
+                e.decision_lag
+                ));
+        check(e.drop_hits > 0, $sformatf(
+              "%s: the drop turned no marker decision, so the test shows nothing", e.label));
+      end
+    end else begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[drop_to][p];
         if (e.model_pair >= 0) begin
