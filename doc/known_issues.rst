@@ -30,8 +30,8 @@ and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failures of ``b2b_duplex_short`` and
 ``b2b_data_short`` lie in the link itself: the model fails in the same
 way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate``, ``b2b_uc4``, ``b2b_rx_backpressure`` and ``b2b_postcursor``
-pass.
+``b2b_l1_marker_to_*``, ``b2b_l2_rate``, ``b2b_uc4``,
+``b2b_rx_backpressure`` and ``b2b_postcursor`` pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -65,9 +65,6 @@ Test                        Stimulus, expected and seen
 ``b2b_duplex_medium``       limit (1,211,291 on master pair 0) and the DUPLEX_TRAIN
                             slicer MSE is about -2 dB against 5 dB of the
                             floating-point model.
-``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
-                            frame 14,364, and one pair differs from the model in y
-                            and e from about symbol 14,500.
 ``b2b_l1_frame0_to_*_late`` One chip 1,500 symbols late. Two pairs enter DATA one
                             frame before the sequencer model (frame 15,047 against
                             SWITCHOVER in the model). The model and the design read
@@ -152,10 +149,13 @@ Link and back-to-back testbench
   -12 dB, because the monitors give only 6.5 to 6.8 dB of ERLE after the
   shortened final echo training on the short loop. These checks are not
   tested at their reset values.
-- A marker with more than 16 errors is not found, and the specification
-  gives no second marker. The L1 tests therefore give the marker 12 errors
-  and do not drop it whole. Their drop window assumes a loop delay of four
-  symbols, where the measured lag is 33 symbols.
+- A marker with more than 16 bit errors is not found, and the specification
+  gives no second marker. The training descrambler turns each wrong symbol
+  into three bit errors, so the L1 tests corrupt 4 marker symbols (at most
+  12 bit errors) and do not drop it whole. Inverting one frame's samples
+  leaves the slicer input near zero, so only 3 or 4 of the 4 symbols are
+  decided wrongly. The drop delay of 25 frames holds for the short loop
+  only.
 - The back-to-back testbench compares pairs 0 and 1 of each chip with the
   fixed-point model, because the model holds four pairs. On pairs 2 and 3
   the reference is the bench's own floating-point equalizer on the design's
