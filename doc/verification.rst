@@ -685,7 +685,9 @@ Register                    Value            Reason
 =========================== ================ =============================================
 
 ``+SEG2`` to ``+SEG5``, ``+ERLE_MIN``, ``+MSE_MAX`` (hexadecimal),
-``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand.
+``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand, and
+``+ED_LEVEL`` (hexadecimal) sets ``SEQ_ED_LEVEL``, which otherwise keeps its
+reset value.
 
 The startup tests wait up to 6,000 symbols after the last segment for every
 pair to reach DATA, because the export handshake alone takes about 3,300

@@ -40,6 +40,7 @@ class mz_b2b_startup extends mz_b2b_test;
   longint unsigned data_frame;
   int erle_min = B2B_SEQ_ERLE_MIN;
   int mse_max = B2B_SEQ_MSE_MAX;
+  int ed_level = -1;
 
   function new(string name, mz_b2b_env env);
     int late_chip = -1;
@@ -64,6 +65,7 @@ class mz_b2b_startup extends mz_b2b_test;
     void'($value$plusargs("DATA_SYMBOLS=%d", data_symbols));
     void'($value$plusargs("ERLE_MIN=%d", erle_min));
     void'($value$plusargs("MSE_MAX=%h", mse_max));
+    void'($value$plusargs("ED_LEVEL=%h", ed_level));
     void'($value$plusargs("DROP_TO=%d", drop_to));
     void'($value$plusargs("DROP_FRAME=%d", drop_frame));
     drop_marker = $test$plusargs("DROP_MARKER");
@@ -89,6 +91,7 @@ class mz_b2b_startup extends mz_b2b_test;
     values[REG_SEQ_ERLE_MIN] = erle_min;
     values[REG_SEQ_MSE_MAX] = mse_max;
     values[REG_SEQ_LOS_COUNT] = B2B_SEQ_LOS_COUNT;
+    if (ed_level >= 0) values[REG_SEQ_ED_LEVEL] = ed_level;
     foreach (values[offset]) begin
       write_ok(c, pair_addr(p, offset), 32'(values[offset]));
       if (mp >= 0) mz_model_seq_set(mp, int'(offset), values[offset]);
@@ -348,6 +351,14 @@ class mz_b2b_loss extends mz_b2b_startup;
   // reset pair in DATA.
   function void check_reference(longint unsigned first, longint unsigned last);
     int moved_to = reset_pair == 0 ? 1 : 0;
+    string line = "";
+
+    // Print the first frames from the hold on
+    for (longint unsigned f = hold_frame - 1; f <= hold_frame + 4 && f <= last; f++) begin
+      if (f < first || f - first >= ref_seen.size()) continue;
+      line = {line, $sformatf(" %0d:%0d/%0d", f, ref_seen[f-first], hold_seen[f-first])};
+    end
+    tb_info($sformatf("slave chip: reference/hold by frame from the hold:%s", line));
     for (longint unsigned f = first; f <= last; f++) begin
       int index = int'(f - first);
       int ref_expected;
@@ -395,6 +406,10 @@ class mz_b2b_loss extends mz_b2b_startup;
   task body();
     longint unsigned done_cycle;
     longint unsigned watch_first;
+    logic [31:0] ed_level;
+    logic [31:0] los_metric;
+    logic [31:0] ed_power;
+    logic [31:0] growth;
     mz_b2b_end far;
     mz_b2b_end own;
 
@@ -426,10 +441,26 @@ class mz_b2b_loss extends mz_b2b_startup;
     frames(3);
     reload_shaper(reset_chip, reset_pair);
 
-    // Wait for the far end to declare the loss, then for both ends in DATA
+    // Wait for the far end to declare the loss, then for both ends in DATA.
+    // Print the far end's loss monitors against their levels meanwhile.
+    read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_ED_LEVEL), ed_level);
+    read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_LOS_METRIC), los_metric);
     while (far.design_state == ST_DATA && env.frame < reset_write_frame + 4 * B2B_SEQ_LOS_COUNT +
            400) begin
       frames(1);
+      if ((env.frame - reset_write_frame) % B2B_SEQ_LOS_COUNT == 0) begin
+        read_ok(1 - reset_chip, pair_addr(reset_pair, REG_MON_PWR_ED), ed_power);
+        read_ok(1 - reset_chip, pair_addr(reset_pair, REG_MON_PM_GROWTH), growth);
+        tb_info($sformatf(
+                "%s: frame %0d, MON_PWR_ED 0x%08h (level 0x%08h), MON_PM_GROWTH 0x%06h (limit 0x%06h)",
+                far.label,
+                env.frame,
+                ed_power,
+                ed_level,
+                growth,
+                los_metric
+                ));
+      end
     end
     check(far.design_state == ST_SILENCE, $sformatf(
           "%s: in %s, expected SILENCE after the far end's reset",
