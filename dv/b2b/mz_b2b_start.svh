@@ -429,7 +429,7 @@ class mz_b2b_loss extends mz_b2b_startup;
     // Reset one pair in DATA and follow the slave chip's reference
     own = env.ends[reset_chip][reset_pair];
     far = env.ends[1-reset_chip][reset_pair];
-    watch_first = env.frame + 1;
+    watch_first = env.frame;
     fork
       watch_reference();
     join_none
@@ -469,8 +469,18 @@ class mz_b2b_loss extends mz_b2b_startup;
               far.design_state
           )
           ));
-    hold_frame = reset_chip == 1 ? reset_write_frame : env.frame;
-    tb_info($sformatf("%s: left DATA in frame %0d", far.label, env.frame));
+    // Hold rises in the reset frame, or in the far end's first frame out of DATA
+    if (reset_chip == 1) hold_frame = reset_write_frame;
+    else if (far.design_state != ST_DATA) hold_frame = far.transition_frames[$];
+    else hold_frame = env.frame;
+    tb_info($sformatf(
+            "%s: in %s from frame %0d",
+            far.label,
+            b2b_state_name(
+                far.design_state
+            ),
+            far.transition_frames[$]
+            ));
     wait_data(
         longint'(2 * plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
     back_frame = env.frame;
