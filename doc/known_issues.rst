@@ -70,10 +70,26 @@ Test                        Stimulus, expected and seen
                             SWITCHOVER in the model). The model and the design read
                             the DATA entry differently when the receiver is in data
                             mode before SWITCHOVER.
-``b2b_los_master``,         The test writes shaper bank 0 while it is in use, and the
-``b2b_los_slave``           write completes with PSLVERR as the interface
-                            specification gives. The test's own error, not yet
-                            corrected, so loss of signal back to back is not tested.
+``b2b_los_master``,         Startup to DATA, then ``PAIR_CMD.RESET`` of master pair 0
+``b2b_los_slave``           (``_master``) or slave pair 0 near frame 13,550. Expected:
+                            the far end leaves DATA after ``SEQ_LOS_COUNT`` (64)
+                            quiet symbols, both ends train again to DATA, and pairs
+                            1 to 3 stay in DATA. Seen: in ``_slave`` the far end's
+                            ``MON_PWR_ED`` settles at 0x00012000 to 0x0001C000 once
+                            the reset pair is silent, above the reset value of
+                            ``SEQ_ED_LEVEL`` (0x00010000). So the far end leaves
+                            DATA only through the path-metric monitor, 985
+                            (``_slave``) and 1,071 (``_master``) symbols after the
+                            reset. Pairs 1 to 3 leave DATA in the same way between
+                            frames 14,548 and 15,131, because the link carries no
+                            data (see ``b2b_data_short``). On retraining, pairs 0
+                            and 1 of ``_slave`` and pair 1 of ``_master`` fail the
+                            ERLE check (cause 2), because the slave misses the
+                            onset of the master's first ECHO_TRAIN (see the
+                            weaknesses). The design equals the model in every
+                            state and compared value, and the slave chip's
+                            reference and hold follow the ``CHIP_CTRL`` rules
+                            around the reset.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
@@ -149,6 +165,19 @@ Link and back-to-back testbench
   -12 dB, because the monitors give only 6.5 to 6.8 dB of ERLE after the
   shortened final echo training on the short loop. These checks are not
   tested at their reset values.
+- With the shortened echo training the residual of a pair whose far end is
+  silent stays just above the reset value of ``SEQ_ED_LEVEL``, so a far-end
+  reset in DATA is not seen as lost power. With ``+ED_LEVEL=40000`` the
+  loss tests see it 346 (``_master``) and 355 (``_slave``) symbols after
+  the reset, since ``MON_PWR_ED`` must first fall from about 0x00680000,
+  and ``b2b_los_master`` then brings all eight pairs back to DATA by frame
+  28,295. The tests run with the reset value.
+- With ``SEQ_QUIET`` at 64, a master that leaves DATA by the loss detector
+  can reach its quiet count before the slave's ``MON_PWR_ED`` has decayed
+  below ``SEQ_ED_LEVEL``. The slave then misses the onset of the master's
+  first ECHO_TRAIN, joins at the master's final ECHO_TRAIN, and both ends
+  fail the ERLE check. The startup specification gives no rule that keeps
+  the two ends in step in this case.
 - A marker with more than 16 bit errors is not found, and the specification
   gives no second marker. The training descrambler turns each wrong symbol
   into three bit errors, so the L1 tests corrupt 4 marker symbols (at most
