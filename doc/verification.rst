@@ -812,8 +812,10 @@ Test                      What it checks
                           must grow by exactly 768 per symbol, ``EC_PROD_LAST`` and
                           ``EC_UPD_LAST`` read 768 at both ends of the run, the
                           converter counters stay 0 and ``CNT_RX_OVERRUN`` equals the
-                          reference's drops. The slicer MSE of every pair is
-                          printed beside the float model's.
+                          reference's drops. The four counters of a pair are read
+                          from slot 6 of one frame, after the pass's counts are
+                          loaded, so that they belong to one pass. The slicer MSE
+                          of every pair is printed beside the float model's.
 ``b2b_uc4``               Use case 4. Startup to DATA, then pair 3 changes to
                           4 bits per symbol at one index (master transmitter, slave
                           receiver), the master swaps its pair 3 shaper banks, which
