@@ -609,8 +609,11 @@ y(n), a(n) and e(n) at ``tcs_rx_dec``, the filtered symbols at
 ``rx_ec_xf`` and ``pll_phase_o`` with the model in every frame from
 SILENCE on, and counts each. The model's floating-point receive chain runs
 beside it on the same samples and the model's x(n), and it is the reference
-of the MSE checks for these ends. The full-duplex ERLE of the model's
-residuals is formed in the same way as the design's.
+of the MSE checks for these ends. The fixed-point model's own slicer MSE is
+printed beside both. The full-duplex ERLE of the model's residuals is formed
+in the same way as the design's. Note that the channel samples every end at
+the design's phase word, so once the design and the model part, the model's
+figures are those of the model on the design's sampling instants.
 
 For pairs 2 and 3 the reference of the MSE checks is a floating-point
 equalizer of the testbench (``dv/b2b/mz_b2b_float.c``): the 32-tap T/2
@@ -647,15 +650,34 @@ Every chip gets the test shaper in both banks, the step settings of the
 loop tests with gear lengths of 1,536 symbols, ``SEQ_GUARD`` 64,
 ``RX_FFE_CTRL.START`` 256, ``RX_DFE_CTRL.MU_SHIFT`` 8,
 ``RX_FFE_CTRL.MU_SHIFT`` 6 on the short loop and 2 on the others, and 3 bits
-per symbol. The reference tap holds 0.8 divided by ``RX_GAIN`` and by the
-peak response of the channel table to one symbol through the test shaper
-(``+REF_SHARE`` changes the 0.8, ``+REF_TAP`` the tap). Each end of pairs 0
+per symbol. The reference tap holds the unit cursor of the receiver
+specification, 1 divided by ``RX_GAIN`` and by the peak response of the
+channel table to one symbol through the test shaper (``+REF_SHARE`` scales
+it, ``+REF_TAP`` changes the tap). Each end of pairs 0
 and 1 reports, every 1,000 training symbols, how many of the model's 2-PAM
 decisions match the far end's symbols at the best lag, and
 ``+SHOW_RESPONSE`` adds the symbol response measured by correlation. The segments are shortened to
 1,000, 6,000, 6,000 and 3,000 symbols (``+SEG2`` to ``+SEG5`` change them),
 and the data tests measure 3,000 DATA symbols after 500
 (``+DATA_SYMBOLS``). ``+ERROR_LIMIT`` raises the error limit of 50.
+
+Model link
+~~~~~~~~~~
+
+``make b2b-model`` runs the data-test bring-up on the C model alone, in a
+few seconds of one core, so that you can try a change to the link before a
+back-to-back run. Its four pairs are pairs 0 and 1 of each chip, on the same
+channel tables, noise, sampling offsets and plan as ``b2b_data_short``,
+with the precoders loaded from the far ends' exported taps in DFE_EXPORT.
+NEXT comes only from the sibling pair that the model holds, not from three.
+For every end it prints and checks the data-mode slicer MSE against the
+model's floating-point chain (within 0.5 dB), the decoded beats against the
+far end's payload (none wrong) and the phase wander (4,096 peak to peak).
+``B2B_MODEL_LOOP`` selects the loop, and ``B2B_MODEL_ARGS`` passes
+``-seed``, ``-bits``, ``-share`` (the reference tap as a share of the unit
+cursor), ``-seg5``, ``-data``, ``-offset`` (one sampling offset tau_p for
+every pair, in units of T/196608), ``-ideal-echo`` (echo left out of the
+ADC sample and the canceller frozen) and ``-no-next``.
 
 Sequencer bring-up
 ~~~~~~~~~~~~~~~~~~
