@@ -29,9 +29,12 @@ starts, the back-to-back tests on the short loop agreed with the
 fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
 and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failure of ``b2b_duplex_short`` lies in the
-link itself: the model fails in the same way. Every test that trains now
-also differs from the model, because the design does not yet hold its
-feedback equalizer until the equalizer starts.
+link itself: the model fails in the same way. While the design adapted its
+feedback equalizer before the equalizer started, every test that trains
+differed from the model. With the hold in the design,
+``b2b_l1_marker_to_*``, ``b2b_rx_backpressure``, ``b2b_uc1`` and
+``b2b_uc4`` equal the model in every compared value, and all of them but
+``b2b_uc1`` pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -143,13 +146,14 @@ decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
-                            slicer error is uniform (-46.8 dB on slave pairs 2 and
-                            3), so the link carries no data, and every pair leaves
-                            DATA through the loss detector between frames 14,444
-                            and 14,503. The updates stop there (1,153,536 on master
-                            pair 0, 1,502 passes). ``EC_PROD_TOTAL`` grows by
-                            exactly 768 per symbol. The design equals the model in
-                            every state and compared value.
+                            slicer error is near that of a uniform error (-46.8 to
+                            -47.0 dB on slave pairs 0 and 3), so the link carries
+                            little or no data, and every pair leaves DATA through
+                            the loss detector between frames 14,440 and 14,547.
+                            The updates stop there (1,174,272 on master pair 0,
+                            1,529 passes). ``EC_PROD_TOTAL`` grows by exactly 768
+                            per symbol. The design equals the model in every state
+                            and compared value.
 =========================== ==========================================================
 
 Targets not met
