@@ -127,17 +127,16 @@ decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
 ``b2b_los_slave``           (``_master``) or slave pair 0 near frame 13,550. Expected:
                             the far end leaves DATA after ``SEQ_LOS_COUNT`` (64)
                             quiet symbols, both ends train again to DATA, and pairs
-                            1 to 3 stay in DATA. Seen: in ``_slave`` the far end's
-                            ``MON_PWR_ED`` settles at 0x00012000 to 0x0001C000 once
-                            the reset pair is silent, above the reset value of
-                            ``SEQ_ED_LEVEL`` (0x00010000). So the far end leaves
-                            DATA only through the path-metric monitor, 985
-                            (``_slave``) and 1,071 (``_master``) symbols after the
-                            reset. Pairs 1 to 3 leave DATA in the same way between
-                            frames 14,548 and 15,131, because the link carries no
-                            data (see ``b2b_data_short``). On retraining, pairs 0
-                            and 1 of ``_slave`` and pair 1 of ``_master`` fail the
-                            ERLE check (cause 2), because the slave misses the
+                            1 to 3 stay in DATA. Seen: the far end's ``MON_PWR_ED``
+                            settles at 0x00012000 to 0x00040000 once the reset pair
+                            is silent, above the reset value of ``SEQ_ED_LEVEL``
+                            (0x00010000). So the far end leaves DATA only through
+                            the path-metric monitor, 970 to 1,071 symbols after the
+                            reset. Some or all of pairs 1 to 3 leave DATA in the
+                            same way, between frames 14,475 and 16,672, because the
+                            link carries little or no data (see
+                            ``b2b_data_short``). Pairs that train again can fail
+                            the ERLE check (cause 2), because the slave misses the
                             onset of the master's first ECHO_TRAIN (see the
                             weaknesses). The design equals the model in every
                             state and compared value, and the slave chip's
