@@ -29,9 +29,12 @@ starts, the back-to-back tests on the short loop agreed with the
 fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
 and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
 decoder in every beat, so the failure of ``b2b_duplex_short`` lies in the
-link itself: the model fails in the same way. Every test that trains now
-also differs from the model, because the design does not yet hold its
-feedback equalizer until the equalizer starts.
+link itself: the model fails in the same way. While the design adapted its
+feedback equalizer before the equalizer started, every test that trains
+differed from the model. With the hold in the design,
+``b2b_l1_marker_to_*``, ``b2b_rx_backpressure``, ``b2b_uc1`` and
+``b2b_uc4`` equal the model in every compared value, and all of them but
+``b2b_uc1`` pass.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -93,30 +96,62 @@ Test                        Stimulus, expected and seen
 ``b2b_duplex_medium``       limit (1,211,291 on master pair 0). Before the step
                             control was normalized by the filtered symbols, the
                             decision update diverged (full-duplex ERLE -13 dB, slicer
-                            MSE -2 dB against 5 dB of the floating-point model). Now
-                            the design equals the model and each slicer MSE is within
-                            0.4 dB of its float reference in ``b2b_duplex_medium``,
-                            but the full-duplex ERLE is 15.0 to 16.2 dB on the
-                            master's pairs after 44.1 to 45.8 dB, and 2.0 to 6.6 dB on
-                            the slave's after 42.8 to 43.0 dB, where the slicer MSE
-                            is -9.0 to -10.2 dB and the slicer input power falls by
-                            3.1 to 4.2 dB. The timing loop has no good stable phase on
-                            this loop (see the weaknesses). ``b2b_data_medium`` was not
-                            run again.
-``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
-                            frame 14,364, and one pair differs from the model in y
-                            and e from about symbol 14,500.
-``b2b_los_master``,         The test writes shaper bank 0 while it is in use, and the
-``b2b_los_slave``           write completes with PSLVERR as the interface
-                            specification gives. The test's own error, not yet
-                            corrected, so loss of signal back to back is not tested.
-``b2b_uc1``                 The testbench's counter reads spread over two frames,
-                            and master pair 0 differs from the model in y and e
-                            from symbol 14,452.
-``b2b_uc4``                 Master pairs 0 to 2 leave DATA while pair 3 changes
-                            rate, swaps its bank or is reset.
-``b2b_rx_backpressure``     The testbench's receive FIFO reference reaches 15 beats
-                            where the test expects 16 before it holds the sink.
+                            MSE -2 dB against 5 dB of the floating-point model). Since,
+                            it no longer diverges, and the design differs from the
+                            model from the first DUPLEX_TRAIN symbol. The timing loop
+                            has no good stable phase on this loop (see the
+                            weaknesses).
+Top-level tests in the      Every top-level test that runs a pair in DUPLEX_TRAIN,
+decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
+                            ``apb_regs``, ``coef_resets``, ``dac_underflow_align``,
+                            ``fifo_rate_offset``, ``los_ref_move``,
+                            ``pll_ref_failover``, ``reset_mid_traffic``,
+                            ``rx_commit_index``, ``rx_decision_echo``,
+                            ``rx_path_metrics``, ``rx_payload_backpressure``,
+                            ``rx_snapshot_loops``, ``seq_erle``, ``tx_bank_swap``,
+                            ``tx_data_index``, ``tx_long_jitter``,
+                            ``tx_modulo_boundary``, ``tx_pam_all``,
+                            ``tx_training_export`` and ``tx_underrun`` (seed 1, each
+                            run once). Expected: P and g equal to the model. Seen: the
+                            design still forms P from x and g with mu 2^31 / D there,
+                            for example g saturated against 0xaac0000 of the model at
+                            P = 0, and P 0x20000000 against 0x1fe00701 in the first
+                            DUPLEX_TRAIN frame of ``rx_decision_echo``.
+``b2b_l1_frame0_to_*_late`` One chip 1,500 symbols late. Two pairs enter DATA one
+                            frame before the sequencer model (frame 15,047 against
+                            SWITCHOVER in the model). The model and the design read
+                            the DATA entry differently when the receiver is in data
+                            mode before SWITCHOVER.
+``b2b_los_master``,         Startup to DATA, then ``PAIR_CMD.RESET`` of master pair 0
+``b2b_los_slave``           (``_master``) or slave pair 0 near frame 13,550. Expected:
+                            the far end leaves DATA after ``SEQ_LOS_COUNT`` (64)
+                            quiet symbols, both ends train again to DATA, and pairs
+                            1 to 3 stay in DATA. Seen: the far end's ``MON_PWR_ED``
+                            settles at 0x00012000 to 0x00040000 once the reset pair
+                            is silent, above the reset value of ``SEQ_ED_LEVEL``
+                            (0x00010000). So the far end leaves DATA only through
+                            the path-metric monitor, 970 to 1,071 symbols after the
+                            reset. Some or all of pairs 1 to 3 leave DATA in the
+                            same way, between frames 14,475 and 16,672, because the
+                            link carries little or no data (see
+                            ``b2b_data_short``). Pairs that train again can fail
+                            the ERLE check (cause 2), because the slave misses the
+                            onset of the master's first ECHO_TRAIN (see the
+                            weaknesses). The design equals the model in every
+                            state and compared value, and the slave chip's
+                            reference and hold follow the ``CHIP_CTRL`` rules
+                            around the reset.
+``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
+                            Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
+                            Seen: every pair reaches DATA (frame 12,951), but the
+                            slicer error is near that of a uniform error (-46.8 to
+                            -47.0 dB on slave pairs 0 and 3), so the link carries
+                            little or no data, and every pair leaves DATA through
+                            the loss detector between frames 14,440 and 14,547.
+                            The updates stop there (1,174,272 on master pair 0,
+                            1,529 passes). ``EC_PROD_TOTAL`` grows by exactly 768
+                            per symbol. The design equals the model in every state
+                            and compared value.
 =========================== ==========================================================
 
 Targets not met
@@ -166,13 +201,10 @@ Data-mode acceptance            Not measured              Slicer MSE within 0.5 
                                                           channel (``make selftest``).
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
-                                                          ``+FULL``), but the link does not
-                                                          reach data at 128-PAM.
-Use case 4, changes under       Not met                   ``b2b_l2_rate`` (a rate change at
-traffic back to back                                      one DATA index, every beat compared)
-                                                          passes, but in ``b2b_uc4`` the other
-                                                          pairs leave DATA while one pair
-                                                          changes.
+                                                          ``+FULL``). The link reaches DATA
+                                                          at 128-PAM but carries no data,
+                                                          and leaves DATA after about 1,500
+                                                          symbols.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it
@@ -217,10 +249,26 @@ Link and back-to-back testbench
   -12 dB, because the monitors give only 6.5 to 6.8 dB of ERLE after the
   shortened final echo training on the short loop. These checks are not
   tested at their reset values.
-- A marker with more than 16 errors is not found, and the specification
-  gives no second marker. The L1 tests therefore give the marker 12 errors
-  and do not drop it whole. Their drop window assumes a loop delay of four
-  symbols, where the measured lag is 33 symbols.
+- With the shortened echo training the residual of a pair whose far end is
+  silent stays just above the reset value of ``SEQ_ED_LEVEL``, so a far-end
+  reset in DATA is not seen as lost power. With ``+ED_LEVEL=40000`` the
+  loss tests see it 346 (``_master``) and 355 (``_slave``) symbols after
+  the reset, since ``MON_PWR_ED`` must first fall from about 0x00680000,
+  and ``b2b_los_master`` then brings all eight pairs back to DATA by frame
+  28,295. The tests run with the reset value.
+- With ``SEQ_QUIET`` at 64, a master that leaves DATA by the loss detector
+  can reach its quiet count before the slave's ``MON_PWR_ED`` has decayed
+  below ``SEQ_ED_LEVEL``. The slave then misses the onset of the master's
+  first ECHO_TRAIN, joins at the master's final ECHO_TRAIN, and both ends
+  fail the ERLE check. The startup specification gives no rule that keeps
+  the two ends in step in this case.
+- A marker with more than 16 bit errors is not found, and the specification
+  gives no second marker. The training descrambler turns each wrong symbol
+  into three bit errors, so the L1 tests corrupt 4 marker symbols (at most
+  12 bit errors) and do not drop it whole. Inverting one frame's samples
+  leaves the slicer input near zero, so only 3 or 4 of the 4 symbols are
+  decided wrongly. The drop delay of 25 frames holds for the short loop
+  only.
 - The back-to-back testbench compares pairs 0 and 1 of each chip with the
   fixed-point model, because the model holds four pairs. On pairs 2 and 3
   the reference is the bench's own floating-point equalizer on the design's

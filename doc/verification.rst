@@ -707,7 +707,9 @@ Register                    Value            Reason
 =========================== ================ =============================================
 
 ``+SEG2`` to ``+SEG5``, ``+ERLE_MIN``, ``+MSE_MAX`` (hexadecimal),
-``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand.
+``+FFE_MU`` and ``+DFE_MU`` change these for a run by hand, and
+``+ED_LEVEL`` (hexadecimal) sets ``SEQ_ED_LEVEL``, which otherwise keeps its
+reset value.
 
 The startup tests wait up to 6,000 symbols after the last segment for every
 pair to reach DATA, because the export handshake alone takes about 3,300
@@ -733,12 +735,19 @@ order. Every change is printed with its frame, and the model's monitors are
 printed at each of its moves.
 
 A drop corrupts the channel at the receiving end of pairs 0 and 1 by
-inverting the far-end part of each ADC sample for the symbols chosen, taken
-four symbols after the far end's model sends them. For an export frame the
-burst covers its bits 500 to 523, inside the coefficient field, so that the
-frame is received with a bad CRC. For the marker it inverts 12 single
-symbols, 8 apart from bit 20, within the 16 errors that the marker detector
-accepts. ``+DROP_TO`` names the receiving chip (0 master, 1 slave),
+inverting the far-end part of each ADC sample for the symbols chosen. The
+samples are taken 25 frames after the far end's model forms the symbol,
+because on the short loop a symbol is decided 32 frames after it is formed
+and the samples that carry it to the slicer are written seven frames before
+the decision. For an export frame the burst covers its bits 500 to
+523, inside the coefficient field, so that the frame is received with a
+bad CRC. For the marker it inverts 4 single symbols, 8 apart from bit 20.
+The training descrambler turns each wrong decision into three bit errors,
+so the marker arrives with at most 12 of the 16 errors that the detector
+accepts. Inverting the samples of one frame leaves the slicer input near
+zero, so not every corrupted symbol is decided wrongly. The test prints how
+many were, at the lag of the agreement report, and fails if none was.
+``+DROP_TO`` names the receiving chip (0 master, 1 slave),
 ``+DROP_FRAME`` the index of the far end's export frame, ``+DROP_MARKER``
 the marker, and ``+LATE`` with ``+LATE_BY`` lengthens one chip's
 ``SEQ_SEG5`` to change the order of arrival.
@@ -790,8 +799,8 @@ Test                      What it checks
                           (``_to_slave``) or the master (``_to_master``). The drop
                           must take place, and the model must count the frame as
                           bad.
-``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 errors in the marker on the
-                          way to one chip
+``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 bit errors in the marker on
+                          the way to one chip
 ``b2b_l1_*_late``         The first export frame dropped on the way to one chip,
                           with the other chip's ``SEQ_SEG5`` 1,500 symbols longer,
                           so that the frames of the two ends arrive in the other
@@ -825,8 +834,10 @@ Test                      What it checks
                           must grow by exactly 768 per symbol, ``EC_PROD_LAST`` and
                           ``EC_UPD_LAST`` read 768 at both ends of the run, the
                           converter counters stay 0 and ``CNT_RX_OVERRUN`` equals the
-                          reference's drops. The slicer MSE of every pair is
-                          printed beside the float model's.
+                          reference's drops. The four counters of a pair are read
+                          from slot 6 of one frame, after the pass's counts are
+                          loaded, so that they belong to one pass. The slicer MSE
+                          of every pair is printed beside the float model's.
 ``b2b_uc4``               Use case 4. Startup to DATA, then pair 3 changes to
                           4 bits per symbol at one index (master transmitter, slave
                           receiver), the master swaps its pair 3 shaper banks, which

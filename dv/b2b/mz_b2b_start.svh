@@ -24,6 +24,7 @@ localparam int B2B_SNAP_EC_TAPS = 16;
 // Use case 1 runs 2,000 DATA symbols in CI, and the required 40,000 with +FULL
 localparam int B2B_UC1_SYMBOLS = 40000;
 localparam int B2B_UC1_CI_SYMBOLS = 2000;
+localparam int B2B_UC1_READ_SLOT = 6;
 localparam int unsigned B2B_UC1_COUNTERS[3] = '{
     REG_CNT_DAC_UNDER,
     REG_CNT_ADC_OVER,
@@ -39,6 +40,7 @@ class mz_b2b_startup extends mz_b2b_test;
   longint unsigned data_frame;
   int erle_min = B2B_SEQ_ERLE_MIN;
   int mse_max = B2B_SEQ_MSE_MAX;
+  int ed_level = -1;
 
   function new(string name, mz_b2b_env env);
     int late_chip = -1;
@@ -63,6 +65,7 @@ class mz_b2b_startup extends mz_b2b_test;
     void'($value$plusargs("DATA_SYMBOLS=%d", data_symbols));
     void'($value$plusargs("ERLE_MIN=%d", erle_min));
     void'($value$plusargs("MSE_MAX=%h", mse_max));
+    void'($value$plusargs("ED_LEVEL=%h", ed_level));
     void'($value$plusargs("DROP_TO=%d", drop_to));
     void'($value$plusargs("DROP_FRAME=%d", drop_frame));
     drop_marker = $test$plusargs("DROP_MARKER");
@@ -88,6 +91,7 @@ class mz_b2b_startup extends mz_b2b_test;
     values[REG_SEQ_ERLE_MIN] = erle_min;
     values[REG_SEQ_MSE_MAX] = mse_max;
     values[REG_SEQ_LOS_COUNT] = B2B_SEQ_LOS_COUNT;
+    if (ed_level >= 0) values[REG_SEQ_ED_LEVEL] = ed_level;
     foreach (values[offset]) begin
       write_ok(c, pair_addr(p, offset), 32'(values[offset]));
       if (mp >= 0) mz_model_seq_set(mp, int'(offset), values[offset]);
@@ -107,6 +111,32 @@ class mz_b2b_startup extends mz_b2b_test;
     // Commit with MODE.MANUAL clear, which also brings in the receive settings
     write_ok(c, pair_addr(p, REG_MODE), 32'h0);
     write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT);
+  endtask
+
+  // Both shaper banks of one pair again, in the design and the model, after
+  // the pair reset has cleared them. Bank 0 is in use after the reset and
+  // refuses writes, so bank 1 is loaded and swapped in before bank 0.
+  task reload_shaper(int c, int p);
+    int shaper[$];
+    logic [31:0] data;
+    read_case(B2B_SHAPER, shaper);
+
+    // Load the idle bank and swap it in
+    foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK1 + 4 * j), 32'(shaper[j]));
+    write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_SHP_SWAP);
+    frames(2);
+    read_ok(c, pair_addr(p, REG_STATUS), data);
+    check(data[STATUS_SHP_BANK], $sformatf(
+          "%s: STATUS.SHP_BANK reads 0 after the swap", env.ends[c][p].label));
+
+    // Load bank 0, now idle
+    foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
+    if (env.ends[c][p].model_pair >= 0) begin
+      foreach (shaper[j]) begin
+        mz_model_write_shp(env.ends[c][p].model_pair, 0, j, shaper[j]);
+        mz_model_write_shp(env.ends[c][p].model_pair, 1, j, shaper[j]);
+      end
+    end
   endtask
 
   // SEQ_CTRL.ENABLE on every pair of one chip
@@ -246,7 +276,21 @@ class mz_b2b_startup extends mz_b2b_test;
     if (drop_to < 0) return;
     for (int p = 0; p < TB_PAIRS; p++) made += env.ends[drop_to][p].drops_made;
     check(made > 0, "the planned drop never took place, so the test shows nothing");
-    if (!drop_marker) begin
+    if (drop_marker) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[drop_to][p];
+        if (e.model_pair < 0) continue;
+        tb_info($sformatf(
+                "%s: %0d of %0d corrupted marker symbols decided wrongly, %0d frames from sending",
+                e.label,
+                e.drop_hits,
+                e.drops_made,
+                e.decision_lag
+                ));
+        check(e.drop_hits > 0, $sformatf(
+              "%s: the drop turned no marker decision, so the test shows nothing", e.label));
+      end
+    end else begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[drop_to][p];
         if (e.model_pair >= 0) begin
@@ -291,21 +335,6 @@ class mz_b2b_loss extends mz_b2b_startup;
                        B2B_SEQ_SETTLE + 2 * B2B_SEQ_LOS_COUNT + 600) * TB_SLOTS;
   endfunction
 
-  // Both shaper banks of one pair again, in the design and the model, after
-  // the pair reset has cleared them
-  task reload_shaper(int c, int p);
-    int shaper[$];
-    read_case(B2B_SHAPER, shaper);
-    foreach (shaper[j]) begin
-      write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
-      write_ok(c, pair_addr(p, B2B_SHP_BANK1 + 4 * j), 32'(shaper[j]));
-      if (env.ends[c][p].model_pair >= 0) begin
-        mz_model_write_shp(env.ends[c][p].model_pair, 0, j, shaper[j]);
-        mz_model_write_shp(env.ends[c][p].model_pair, 1, j, shaper[j]);
-      end
-    end
-  endtask
-
   // Slave chip reference and hold in slot 40 of every frame
   task watch_reference();
     forever begin
@@ -322,6 +351,14 @@ class mz_b2b_loss extends mz_b2b_startup;
   // reset pair in DATA.
   function void check_reference(longint unsigned first, longint unsigned last);
     int moved_to = reset_pair == 0 ? 1 : 0;
+    string line = "";
+
+    // Print the first frames from the hold on
+    for (longint unsigned f = hold_frame - 1; f <= hold_frame + 4 && f <= last; f++) begin
+      if (f < first || f - first >= ref_seen.size()) continue;
+      line = {line, $sformatf(" %0d:%0d/%0d", f, ref_seen[f-first], hold_seen[f-first])};
+    end
+    tb_info($sformatf("slave chip: reference/hold by frame from the hold:%s", line));
     for (longint unsigned f = first; f <= last; f++) begin
       int index = int'(f - first);
       int ref_expected;
@@ -369,6 +406,10 @@ class mz_b2b_loss extends mz_b2b_startup;
   task body();
     longint unsigned done_cycle;
     longint unsigned watch_first;
+    logic [31:0] ed_level;
+    logic [31:0] los_metric;
+    logic [31:0] ed_power;
+    logic [31:0] growth;
     mz_b2b_end far;
     mz_b2b_end own;
 
@@ -388,7 +429,7 @@ class mz_b2b_loss extends mz_b2b_startup;
     // Reset one pair in DATA and follow the slave chip's reference
     own = env.ends[reset_chip][reset_pair];
     far = env.ends[1-reset_chip][reset_pair];
-    watch_first = env.frame + 1;
+    watch_first = env.frame;
     fork
       watch_reference();
     join_none
@@ -400,10 +441,26 @@ class mz_b2b_loss extends mz_b2b_startup;
     frames(3);
     reload_shaper(reset_chip, reset_pair);
 
-    // Wait for the far end to declare the loss, then for both ends in DATA
+    // Wait for the far end to declare the loss, then for both ends in DATA.
+    // Print the far end's loss monitors against their levels meanwhile.
+    read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_ED_LEVEL), ed_level);
+    read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_LOS_METRIC), los_metric);
     while (far.design_state == ST_DATA && env.frame < reset_write_frame + 4 * B2B_SEQ_LOS_COUNT +
            400) begin
       frames(1);
+      if ((env.frame - reset_write_frame) % B2B_SEQ_LOS_COUNT == 0) begin
+        read_ok(1 - reset_chip, pair_addr(reset_pair, REG_MON_PWR_ED), ed_power);
+        read_ok(1 - reset_chip, pair_addr(reset_pair, REG_MON_PM_GROWTH), growth);
+        tb_info($sformatf(
+                "%s: frame %0d, MON_PWR_ED 0x%08h (level 0x%08h), MON_PM_GROWTH 0x%06h (limit 0x%06h)",
+                far.label,
+                env.frame,
+                ed_power,
+                ed_level,
+                growth,
+                los_metric
+                ));
+      end
     end
     check(far.design_state == ST_SILENCE, $sformatf(
           "%s: in %s, expected SILENCE after the far end's reset",
@@ -412,8 +469,18 @@ class mz_b2b_loss extends mz_b2b_startup;
               far.design_state
           )
           ));
-    hold_frame = reset_chip == 1 ? reset_write_frame : env.frame;
-    tb_info($sformatf("%s: left DATA in frame %0d", far.label, env.frame));
+    // Hold rises in the reset frame, or in the far end's first frame out of DATA
+    if (reset_chip == 1) hold_frame = reset_write_frame;
+    else if (far.design_state != ST_DATA) hold_frame = far.transition_frames[$];
+    else hold_frame = env.frame;
+    tb_info($sformatf(
+            "%s: in %s from frame %0d",
+            far.label,
+            b2b_state_name(
+                far.design_state
+            ),
+            far.transition_frames[$]
+            ));
     wait_data(
         longint'(2 * plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
     back_frame = env.frame;
@@ -543,27 +610,39 @@ class mz_b2b_uc1 extends mz_b2b_startup;
     budget += longint'(run_symbols) * TB_SLOTS;
   endfunction
 
-  // Work counters of every pair: the last pass, and the totals over a run
+  // Work counters of every pair: the last pass, and the totals over a run.
+  // The counters of a pass are loaded at the edge that ends slot 4, so the
+  // four reads of one pair are made from slot 6 of one frame, and the chips
+  // are read in parallel.
   task read_totals(output longint unsigned prod[B2B_CHIPS][TB_PAIRS],
-                   output longint unsigned upd[B2B_CHIPS][TB_PAIRS], output longint unsigned frame);
+                   output longint unsigned upd[B2B_CHIPS][TB_PAIRS],
+                   output longint unsigned frame[B2B_CHIPS][TB_PAIRS]);
+    fork
+      read_chip_totals(0, prod[0], upd[0], frame[0]);
+      read_chip_totals(1, prod[1], upd[1], frame[1]);
+    join
+  endtask
+
+  task read_chip_totals(int c, output longint unsigned prod[TB_PAIRS],
+                        output longint unsigned upd[TB_PAIRS],
+                        output longint unsigned frame[TB_PAIRS]);
     logic [31:0] data;
-    to_slot(24);
-    frame = env.frame;
-    for (int c = 0; c < B2B_CHIPS; c++) begin
-      for (int p = 0; p < TB_PAIRS; p++) begin
-        read_ok(c, pair_addr(p, REG_EC_PROD_TOTAL), data);
-        prod[c][p] = data;
-        read_ok(c, pair_addr(p, REG_EC_UPD_TOTAL), data);
-        upd[c][p] = data;
-        read_ok(c, pair_addr(p, REG_EC_PROD_LAST), data);
-        check(data == B2B_EC_PRODUCTS, $sformatf(
-              "%s: EC_PROD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
-        read_ok(c, pair_addr(p, REG_EC_UPD_LAST), data);
-        check(data == B2B_EC_PRODUCTS, $sformatf(
-              "%s: EC_UPD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
-      end
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      to_slot(B2B_UC1_READ_SLOT);
+      frame[p] = env.frame;
+      read_ok(c, pair_addr(p, REG_EC_PROD_TOTAL), data);
+      prod[p] = data;
+      read_ok(c, pair_addr(p, REG_EC_UPD_TOTAL), data);
+      upd[p] = data;
+      read_ok(c, pair_addr(p, REG_EC_PROD_LAST), data);
+      check(data == B2B_EC_PRODUCTS, $sformatf(
+            "%s: EC_PROD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+      read_ok(c, pair_addr(p, REG_EC_UPD_LAST), data);
+      check(data == B2B_EC_PRODUCTS, $sformatf(
+            "%s: EC_UPD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+      check(env.frame == frame[p], $sformatf(
+            "testbench: the counter reads of %s spread over two frames", env.ends[c][p].label));
     end
-    check(env.frame == frame, "testbench: the counter reads spread over two frames");
   endtask
 
   task body();
@@ -571,8 +650,8 @@ class mz_b2b_uc1 extends mz_b2b_startup;
     longint unsigned upd0[B2B_CHIPS][TB_PAIRS];
     longint unsigned prod1[B2B_CHIPS][TB_PAIRS];
     longint unsigned upd1[B2B_CHIPS][TB_PAIRS];
-    longint unsigned first;
-    longint unsigned last;
+    longint unsigned first[B2B_CHIPS][TB_PAIRS];
+    longint unsigned last[B2B_CHIPS][TB_PAIRS];
     logic [31:0] data;
 
     tb_info($sformatf(
@@ -600,13 +679,14 @@ class mz_b2b_uc1 extends mz_b2b_startup;
         mz_b2b_end e = env.ends[c][p];
         longint unsigned products = (prod1[c][p] - prod0[c][p]) & 32'hFFFF_FFFF;
         longint unsigned updates = (upd1[c][p] - upd0[c][p]) & 32'hFFFF_FFFF;
-        longint unsigned expected = (last - first) * B2B_EC_PRODUCTS;
+        longint unsigned symbols = last[c][p] - first[c][p];
+        longint unsigned expected = symbols * B2B_EC_PRODUCTS;
         tb_info($sformatf(
                 "%s: %0d products and %0d updates over %0d symbols, slicer MSE %.2f dB, float model %.2f dB",
                 e.label,
                 products,
                 updates,
-                last - first,
+                symbols,
                 e.mse_design_db(),
                 e.mse_float_db()
                 ));
@@ -675,6 +755,7 @@ class mz_b2b_uc4 extends mz_b2b_startup;
     longint unsigned done_cycle;
     longint unsigned index;
     int differences;
+    longint unsigned change_frame;
     mz_b2b_end snap_end;
 
     start_sequencers();
@@ -686,6 +767,7 @@ class mz_b2b_uc4 extends mz_b2b_startup;
       return;
     end
     frames(data_symbols / 2);
+    change_frame = env.frame;
 
     // Change the rate of the master's transmitter and the slave's receiver
     write_ok(0, pair_addr(changed_pair, REG_RATE), {21'h0, 3'(plan.rx_bits), 5'h0, 3'(4)});
@@ -733,6 +815,8 @@ class mz_b2b_uc4 extends mz_b2b_startup;
     write_at(1, pair_addr(changed_pair, REG_PAIR_CMD), 1 << CMD_RESET, done_cycle);
     env.ends[1][changed_pair].pair_reset(frame_of(done_cycle));
     tb_info($sformatf("slave pair %0d: reset in frame %0d", changed_pair, frame_of(done_cycle)));
+    frames(3);
+    reload_shaper(1, changed_pair);
     frames(data_symbols);
     frames(B2B_TRACEBACK + 4);
 
@@ -743,7 +827,7 @@ class mz_b2b_uc4 extends mz_b2b_startup;
         if (p == changed_pair) continue;
         check(
             e.design_state == ST_DATA && e.transitions.size() != 0 &&
-                e.transition_frames[$] < index,
+                e.transition_frames[$] < change_frame,
             $sformatf("%s: left DATA while pair %0d changed", e.label, changed_pair));
       end
     end
