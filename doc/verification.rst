@@ -960,11 +960,13 @@ in symbol order. A beat in any other slot or frame is an error. Beats are also
 compared with the payload where every symbol from 16 before the beat to the one
 that releases it had a noise peak of h/2 or less and did not saturate.
 
-Noise peaks run from zero to eight times h. A few symbols are placed eight
-turns out so that y saturates, and some streams start with the far end's coder
-already running. ``clear_i`` is high outside the streams. It rises after the
-last symbol of a stream in any slot but 45, and falls before the first symbol
-of the next. A beat due after the clear starts must not appear.
+Noise peaks run from zero to eight times h. They are taken from a fixed list,
+swept upward in steps of h/2, or drawn at random, depending on the test. A few
+symbols are placed eight turns out so that y saturates, and some streams start
+with the far end's coder already running. ``clear_i`` is high outside the
+streams. It rises after the last symbol of a stream in any slot but 45, and
+falls before the first symbol of the next. A beat due after the clear starts
+must not appear.
 
 ================================ =============================================================
 Test                             What it checks
@@ -983,6 +985,14 @@ Test                             What it checks
                                  between beats.
 ``vit_clear``                    60 streams of 1 to 150 symbols, clears in at least 30 slots,
                                  and at least 10 clears that discard beats
+``vit_noise_random``             Eight streams, two at each rate, with a noise peak drawn at
+                                 random for each regime, a quarter of them h/2 or less. At
+                                 least 2,000 beats and a payload check at each rate, and at
+                                 least 200 symbols in each band of h from 0 to 8h.
+``vit_noise_b3`` to              Three streams at one rate (3, 4, 5 or 6 bits), the noise
+``vit_noise_b6``                 peak swept from 0 to 8h in steps of h/2 and over again. At
+                                 least 5,000 beats, none at another rate, a payload check,
+                                 and at least 80 symbols at each step of the sweep.
 ================================ =============================================================
 
 A start metric of 16000 in place of 16256 is not seen by these tests. The

@@ -33,6 +33,12 @@ localparam int TB_CLEAN_PEAK = 8;
 localparam int TB_CLEAN_BEFORE = 16;
 localparam int TB_OFFSET_UNCLEAN = 64;
 
+// Noise sweeps and random noise levels, in sixteenths of h
+localparam int TB_NOISE_MAX = 128;
+localparam int TB_SWEEP_STEP = 8;
+localparam int TB_NOISE_BAND = 16;
+localparam int TB_NOISE_BANDS = TB_NOISE_MAX / TB_NOISE_BAND;
+
 typedef enum int {
   Y_CODED,
   Y_HOLD,
@@ -45,6 +51,12 @@ typedef enum int {
   RATE_STREAM,
   RATE_CHANGING
 } rate_mode_e;
+
+typedef enum int {
+  NOISE_LIST,
+  NOISE_SWEEP,
+  NOISE_RANDOM
+} noise_mode_e;
 
 // Expected beat, kept by the frame of its release
 typedef struct {
@@ -91,6 +103,9 @@ class mz_viterbi_tb_env;
   int masters;
   int slaves;
   longint growth_latency;
+  int noise_symbols[int];
+  int band_symbols[TB_NOISE_BANDS];
+  int sweeps;
 
   // Generator
   longint unsigned rng;
@@ -107,7 +122,9 @@ class mz_viterbi_tb_env;
   int length_max;
   rate_mode_e rate_mode;
   y_mode_e y_modes[$];
+  noise_mode_e noise_mode;
   int noise_levels[$];
+  int fixed_rate;
   int turn_per_mille;
   int clear_delay_max;
   int gap_min;
@@ -145,6 +162,7 @@ class mz_viterbi_tb_env;
   int noise_left;
   int rate;
   int rate_left;
+  int sweep_level;
   int hold_y;
   bit clamped;
 
@@ -191,7 +209,9 @@ class mz_viterbi_tb_env;
     length_max = 1800;
     rate_mode = RATE_STREAM;
     y_modes = '{Y_CODED};
+    noise_mode = NOISE_LIST;
     noise_levels = '{0, 0, 1, 2, 4, 8, 12, 16, 24, 32, 64, 128};
+    fixed_rate = 0;
     turn_per_mille = 900;
     clear_delay_max = 3;
     gap_min = 1;
@@ -225,6 +245,18 @@ class mz_viterbi_tb_env;
         length_max = 1500;
         rate_mode = RATE_CHANGING;
         noise_levels = '{0, 0, 1, 2, 4, 8, 8, 32};
+      end
+      "vit_noise_random": begin
+        noise_mode = NOISE_RANDOM;
+      end
+      "vit_noise_b3", "vit_noise_b4", "vit_noise_b5", "vit_noise_b6": begin
+        streams_total = 3;
+        length_min = 2000;
+        length_max = 3000;
+        fixed_rate = test_name.substr(test_name.len() - 1, test_name.len() - 1).atoi();
+        noise_mode = NOISE_SWEEP;
+        regime_min = 40;
+        regime_max = 80;
       end
       "vit_clear": begin
         streams_total = 60;
@@ -316,7 +348,8 @@ class mz_viterbi_tb_env;
     index = 0;
     length = range(length_min, length_max);
     if (length <= TB_DEPTH) short_streams++;
-    far_master = role_first ^ (((stream_id - 1) / TB_RATES) % 2 == 1);
+    if (fixed_rate != 0) far_master = role_first ^ ((stream_id - 1) % 2 == 1);
+    else far_master = role_first ^ (((stream_id - 1) / TB_RATES) % 2 == 1);
     if (far_master) masters++;
     else slaves++;
     rate_of.delete();
@@ -325,7 +358,7 @@ class mz_viterbi_tb_env;
     growth_maybe.delete();
     clear_off_pending = 1;
     clear_off_slot = range(0, TB_SYM_SLOT - 1);
-    rate = (stream_id - 1) % TB_RATES + TB_MIN_BITS;
+    rate = fixed_rate != 0 ? fixed_rate : (stream_id - 1) % TB_RATES + TB_MIN_BITS;
     rate_left = 0;
     y_left = 0;
     noise_left = 0;
@@ -424,10 +457,32 @@ class mz_viterbi_tb_env;
     end
     y_left--;
     if (noise_left == 0) begin
-      noise = noise_levels[range(0, noise_levels.size()-1)];
+      next_noise();
       noise_left = range(regime_min, regime_max);
     end
     noise_left--;
+  endfunction
+
+  // Take the noise peak of the next regime from the list, the sweep or a
+  // draw. A quarter of the draws stay low enough for payload checks.
+  function void next_noise();
+    case (noise_mode)
+      NOISE_SWEEP: begin
+        noise = sweep_level;
+        sweep_level += TB_SWEEP_STEP;
+        if (sweep_level > TB_NOISE_MAX) begin
+          sweep_level = 0;
+          sweeps++;
+          $display("[vit_tb] noise sweep %0d done at %0d bits", sweeps, rate);
+        end
+      end
+      NOISE_RANDOM: noise = chance(250) ? range(0, TB_CLEAN_PEAK) : range(0, TB_NOISE_MAX);
+      default: noise = noise_levels[range(0, noise_levels.size()-1)];
+    endcase
+  endfunction
+
+  function int noise_band(int peak);
+    return peak < TB_NOISE_MAX ? peak / TB_NOISE_BAND : TB_NOISE_BANDS - 1;
   endfunction
 
   // Sum of four uniform draws, peak as given
@@ -483,6 +538,10 @@ class mz_viterbi_tb_env;
     growth_exp_t g;
 
     next_regimes();
+    if (y_mode == Y_CODED) begin
+      noise_symbols[noise]++;
+      band_symbols[noise_band(noise)]++;
+    end
     tx_step(int'(ST_DATA), rate, payload);
     level = mz_model_tx_level(TB_TX_PAIR) <<< TB_LEVEL_SHIFT;
     y = draw_y(level, rate);
@@ -640,6 +699,7 @@ class mz_viterbi_tb_env;
   function void report();
     int model_errors = mz_model_error_count();
     int clear_slots = 0;
+    string bands;
 
     foreach (clear_slots_seen[s]) if (clear_slots_seen[s] != 0) clear_slots++;
     $display(
@@ -656,6 +716,10 @@ class mz_viterbi_tb_env;
              best_tie_symbols);
     $display("[vit_tb] best metric wrapped %0d times", growth_sum / TB_PM_WRAP);
     $display("[vit_tb] %0d bit count changes between beats", rate_steps);
+    bands = "";
+    foreach (band_symbols[i]) bands = {bands, $sformatf(" %0d", band_symbols[i])};
+    $display("[vit_tb] coded symbols by noise peak, in bands of %0d sixteenths of h:%s",
+             TB_NOISE_BAND, bands);
     $display("[vit_tb] %0d clears in %0d slots, %0d of them discarding %0d beats", clears,
              clear_slots, clears_discarding, beats_discarded);
     if (model_errors != 0) fail($sformatf("the model refused %0d calls", model_errors));
@@ -687,6 +751,39 @@ class mz_viterbi_tb_env;
         foreach (payload_per_rate[r])
         if (payload_per_rate[r] == 0)
           fail($sformatf("no payload check at %0d bits", r + TB_MIN_BITS));
+      end
+      "vit_noise_random": begin
+        foreach (beats_per_rate[r]) begin
+          if (beats_per_rate[r] < 2000)
+            fail($sformatf("%0d beats at %0d bits, 2000 needed", beats_per_rate[r], r + TB_MIN_BITS
+                 ));
+        end
+        foreach (payload_per_rate[r]) begin
+          if (payload_per_rate[r] == 0)
+            fail($sformatf("no payload check at %0d bits", r + TB_MIN_BITS));
+        end
+        foreach (band_symbols[i]) begin
+          if (band_symbols[i] < 200)
+            fail($sformatf(
+                 "%0d symbols with a noise peak in band %0d, 200 needed", band_symbols[i], i));
+        end
+      end
+      "vit_noise_b3", "vit_noise_b4", "vit_noise_b5", "vit_noise_b6": begin
+        foreach (beats_per_rate[r]) begin
+          if (r + TB_MIN_BITS == fixed_rate && beats_per_rate[r] < 5000)
+            fail($sformatf("%0d beats at %0d bits, 5000 needed", beats_per_rate[r], fixed_rate));
+          if (r + TB_MIN_BITS != fixed_rate && beats_per_rate[r] != 0)
+            fail($sformatf("%0d beats at %0d bits, none sent", beats_per_rate[r], r + TB_MIN_BITS));
+        end
+        if (payload_per_rate[fixed_rate-TB_MIN_BITS] == 0)
+          fail($sformatf("no payload check at %0d bits", fixed_rate));
+        for (int level = 0; level <= TB_NOISE_MAX; level += TB_SWEEP_STEP) begin
+          int swept = noise_symbols.exists(level) ? noise_symbols[level] : 0;
+          if (swept < 2 * regime_min)
+            fail($sformatf(
+                 "noise peak %0d swept over %0d symbols, %0d needed", level, swept, 2 * regime_min
+                 ));
+        end
       end
       "vit_clear": begin
         if (clears_discarding < 10)
