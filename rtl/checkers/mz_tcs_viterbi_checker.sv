@@ -27,8 +27,14 @@ module mz_tcs_viterbi_checker
   localparam tb_step_t LAST_STEP = tb_step_t'(TB_DEPTH - 1);
   localparam int unsigned REL_W = PM_W + 3;
   localparam logic [REL_W-1:0] SPREAD_LIMIT = REL_W'(1) << (PM_W - 1);
+  localparam int unsigned SETTLE = 4;
+  localparam int unsigned COUNT_W = 3;
+  localparam int SPREAD_MAX = 5 * BM_MAX;
+  localparam int SPREAD_SETTLED = 4 * BM_MAX;
 
   typedef logic [REL_W-1:0] rel_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [REL_W-1:0] diff_t;
 
   logic unused_inputs;
 
@@ -89,6 +95,17 @@ module mz_tcs_viterbi_checker
     end
   end
 
+  // Count the symbols since the metrics were loaded, up to SETTLE
+  count_t settle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i || vit_init_s0) begin
+      settle_q <= '0;
+    end else if (sym_valid_s2_q && settle_q < count_t'(SETTLE)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
   // Steps since the traceback started
   tb_step_t steps_q;
 
@@ -125,6 +142,27 @@ module mz_tcs_viterbi_checker
       pm_gap  = acs_best_pm_s3[s] - acs_best_pm_s3[0];
       rel_gap = pm_t'(rel_q[s] - rel_q[0]);
       if (pm_gap != rel_gap) tracks_ok = 1'b0;
+    end
+  end
+
+  // Bound every difference of two metrics, taken modulo 2^17 as a signed
+  // number, in both signs, because 2^16 reads as -2^16 either way
+  logic spread_bound_ok;
+  logic spread_settled_ok;
+
+  always_comb begin
+    spread_bound_ok   = 1'b1;
+    spread_settled_ok = 1'b1;
+    for (int unsigned a = 0; a < VIT_STATES; a++) begin
+      for (int unsigned b = 0; b < VIT_STATES; b++) begin
+        pm_t   gap;
+        diff_t diff;
+        gap  = acs_best_pm_s3[a] - acs_best_pm_s3[b];
+        diff = diff_t'($signed(gap));
+        if (diff > diff_t'(SPREAD_MAX) || diff < -diff_t'(SPREAD_MAX)) spread_bound_ok = 1'b0;
+        if (diff > diff_t'(SPREAD_SETTLED) || diff < -diff_t'(SPREAD_SETTLED))
+          spread_settled_ok = 1'b0;
+      end
     end
   end
 
@@ -188,6 +226,14 @@ module mz_tcs_viterbi_checker
   a_metric_spread :
   assert property (spread_ok)
   else $error("path metric spread of 2^16 or more");
+
+  a_metric_spread_bound :
+  assert property (spread_bound_ok)
+  else $error("path metric spread above 5 * 8128");
+
+  a_metric_spread_settled :
+  assert property (settle_q == count_t'(SETTLE) |-> spread_settled_ok)
+  else $error("path metric spread above 4 * 8128 after the fourth symbol");
 
   a_metric_tracks :
   assert property (tracks_ok)
