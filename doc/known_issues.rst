@@ -230,9 +230,6 @@ Proofs and mutants
 - The spread bound of the trellis decoder's path metrics is not proved.
   The proof mz_tcs_pm_compare holds for metrics closer than 2^16, and the
   bound itself is checked in simulation by the decoder's checker only.
-- The receive schedule proof (mz_rx_schedule) joins the decision unit's
-  mode, slicer and feedback equalizer in its own proof top rather than
-  instantiating ``mz_tcs``.
 - The proofs of mutants m013 and m017 take about 460 s of processor time
   each and can reach the runner's 900 s limit on a busy machine, which
   counts as a failure. The planted-fault check of the receiver front end's

@@ -1019,7 +1019,7 @@ mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction,
 mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  74 s
 mz_nlms_step       Step control gain hold and load slots            k-induction, 28  25 s
 mz_nlms_update     Step control update condition                    k-induction, 56  5 s
-mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  15 s
+mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  417 s
                    38 and once a frame, the decision and error
                    pulses only in slot 40 and once a frame, after
                    z(n), xf only in slot 31, equalizer writes only
@@ -1037,12 +1037,15 @@ mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction,
                    by less than 2^16
 ================== ================================================ ================ ========
 
-The times are those of one ``make formal`` run. In mz_rx_schedule the decision
-unit's mode, slicer and feedback equalizer are joined in the proof top as the
-receiver specification connects them, because the decision unit's top is not
-built yet. The slicer takes z(n) with a free value and a free feedback sum, so
-the proof covers every value and keeps the multipliers out. In
-mz_tcs_pm_compare the metrics of the add-compare-select are any values the
+The times are those of one ``make formal`` run. The proof top of
+mz_rx_schedule holds the frame timer, the receive unit and the whole decision
+unit (``mz_tcs``), joined as in the pair, and no module is black-boxed. z(n)
+reaches the slicer with the value the receive unit forms, and the marker, the
+trellis decoder's take and the feedback sum come from the decision unit
+itself. The control unit's configuration, the converter samples, the echo
+estimate, the transmit symbols, the coefficient requests and the payload
+ready are free inputs.
+In mz_tcs_pm_compare the metrics of the add-compare-select are any values the
 registers can hold, and the branch metrics are free.
 
 The spread bound of the receiver specification (no two compared metrics

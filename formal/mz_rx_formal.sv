@@ -1,7 +1,6 @@
 // Receive schedule proof top
 module mz_rx_formal
   import mz_pkg::*;
-  import mz_tcs_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
@@ -12,11 +11,7 @@ module mz_rx_formal
     input ec_echo_t   echo_i,
     input tx_sym_t    sym_i,
     input coef_req_t  coef_req_i,
-    input logic       marker_i,
-    input logic       vit_take_i,
-    input bits_t      bits_i,
-    input res_t       z_value_i,
-    input dfe_fb_t    feedback_i
+    input logic       payload_ready_i
 );
 
   // Start every trace in reset
@@ -70,92 +65,51 @@ module mz_rx_formal
       .coef_rsp_o(rx_coef_rsp)
   );
 
-  // The decision unit's top is still a placeholder, so its mode, slicer and
-  // feedback equalizer are joined here as the receiver specification
-  // connects them. The marker, the trellis decoder's take and the receive
-  // rate are left free.
-  //
-  // The slicer takes z(n) with a free value and a free feedback sum. This
-  // covers every value the equalizers can form and keeps their multipliers
-  // out of the proof, which is about slots only.
-  logic        clear;
-  logic        data;
-  logic        first;
-  data_index_t index;
-  logic        export_start;
-  logic        export_run;
-  logic        dfe_adapt;
+  // Decision unit
+  tcs_err_t                   err;
+  pre_wr_t                    pre_wr;
+  pre_coef_t   [DFE_TAPS-1:0] dfe_export;
+  tcs_status_t                tcs_status;
+  tcs_event_t                 tcs_event;
+  logic                       rx_overrun;
+  logic                       payload_valid;
+  beat_t                      payload_data;
+  bits_t                      payload_bits;
+  coef_rsp_t                  tcs_coef_rsp;
 
-  mz_tcs_mode u_mode (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .slot_i        (frame.slot),
-      .state_i       (ctl_cfg_i.state),
-      .in_reset_i    (ctl_cfg_i.in_reset),
-      .guard_i       (cfg_i.guard),
-      .marker_i      (marker_i),
-      .vit_take_i    (vit_take_i),
-      .clear_o       (clear),
-      .data_o        (data),
-      .first_o       (first),
-      .index_o       (index),
-      .export_start_o(export_start),
-      .export_run_o  (export_run),
-      .dfe_adapt_o   (dfe_adapt)
-  );
-
-  rx_z_t    slicer_z;
-  dfe_fb_t  feedback;
-  vit_sym_t vit_sym;
-  tcs_err_t err;
-  tcs_bit_t dec_bit;
-
-  assign slicer_z = '{valid: z.valid, z: z_value_i};
-
-  mz_tcs_slicer u_slicer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear),
-      .z_i       (slicer_z),
-      .data_i    (data),
-      .feedback_i(feedback_i),
-      .bits_i    (bits_i),
-      .first_i   (first),
-      .vit_sym_o (vit_sym),
-      .dec_o     (dec),
-      .err_o     (err),
-      .bit_o     (dec_bit)
-  );
-
-  pre_coef_t [DFE_TAPS-1:0] dfe_export;
-  coef_rsp_t                dfe_coef_rsp;
-
-  mz_tcs_dfe u_dfe (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .frame_i   (frame),
-      .clear_i   (clear),
-      .mu_shift_i(rx_cfg_i.dfe_mu_shift),
-      .snap_i    (rx_cfg_i.snap_dfe),
-      .dec_i     (dec_bit),
-      .e_i       (dec.e),
-      .adapt_i   (dfe_adapt),
-      .feedback_o(feedback),
-      .export_o  (dfe_export),
-      .coef_req_i(coef_req_i),
-      .coef_rsp_o(dfe_coef_rsp)
+  mz_tcs u_tcs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_i        (frame),
+      .ctl_cfg_i      (ctl_cfg_i),
+      .adapt_cfg_i    (cfg_i),
+      .rx_cfg_i       (rx_cfg_i),
+      .z_i            (z),
+      .dec_o          (dec),
+      .err_o          (err),
+      .pre_wr_o       (pre_wr),
+      .dfe_export_o   (dfe_export),
+      .status_o       (tcs_status),
+      .event_o        (tcs_event),
+      .rx_overrun_o   (rx_overrun),
+      .payload_valid_o(payload_valid),
+      .payload_data_o (payload_data),
+      .payload_bits_o (payload_bits),
+      .payload_ready_i(payload_ready_i),
+      .coef_req_i     (coef_req_i),
+      .coef_rsp_o     (tcs_coef_rsp)
   );
 
   // Tie off the outputs that no property reads
   logic unused_outputs;
 
-  assign unused_outputs = ^{frame_count, z.z, feedback, residual, phase, rx_status, rx_coef_rsp, index,
-                            export_start, export_run, vit_sym, dfe_export, dfe_coef_rsp};
+  assign unused_outputs = ^{frame_count, residual, phase, rx_status, rx_coef_rsp, pre_wr, dfe_export,
+                            tcs_status, tcs_event, rx_overrun, payload_valid, payload_data,
+                            payload_bits, tcs_coef_rsp};
 
 endmodule
 
-// Check the schedule inside the receive unit, with the decision unit's
-// pulses as they reach it
+// Check the schedule inside the receive unit and the decision unit
 bind mz_rx_formal mz_rx_schedule_props u_schedule_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -168,7 +122,7 @@ bind mz_rx_formal mz_rx_schedule_props u_schedule_props (
     .ffe_write    (u_rx.lms_write),
     .ffe_mul_start(u_rx.ffe_strobe.upd_mul1),
     .ffe_e        (u_rx.u_ffe.e_q),
-    .dfe_update   (u_dfe.update_en),
-    .dfe_step_load(u_dfe.dfe_step_en_q),
-    .feedback_load(u_dfe.dfe_round_en_q)
+    .dfe_update   (u_tcs.u_dfe.update_en),
+    .dfe_step_load(u_tcs.u_dfe.dfe_step_en_q),
+    .feedback_load(u_tcs.u_dfe.dfe_round_en_q)
 );
