@@ -1,11 +1,13 @@
-# Formal proofs, one SymbiYosys job per .sby file in formal/
+# Formal proofs, one SymbiYosys job per .sby file in formal/. A job with
+# tasks runs them JOBS at a time, with FORMAL_TIMEOUT for each round, and
+# passes only when every task passes.
 
 BUILD ?= build
 FORMAL_DIR := formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROGRAMS := sby yosys yosys-smtbmc yices-smt2 timeout
+FORMAL_PROGRAMS := sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout
 
 .PHONY: formal
 
@@ -22,10 +24,24 @@ formal:
 	  echo "formal: $$job running"; \
 	  start=$$(date +%s); \
 	  rc=0; \
-	  ( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d "$$build/$$job" "$$job.sby" ) \
-	    > "$$build/$$job.log" 2>&1 || rc=$$?; \
+	  tasks=$$(awk '/^\[tasks\]/ { t = 1; next } /^\[/ { t = 0 } t && NF && !/^#/ { print $$1 }' \
+	    "$(FORMAL_DIR)/$$job.sby"); \
+	  if [ -n "$$tasks" ]; then \
+	    rounds=$$(( ($$(echo $$tasks | wc -w) + $(JOBS) - 1) / $(JOBS) )); \
+	    ( cd $(FORMAL_DIR) && timeout $$(( $(FORMAL_TIMEOUT) * rounds )) \
+	      sby -f -j $(JOBS) --prefix "$$build/$$job" "$$job.sby" ) > "$$build/$$job.log" 2>&1 || rc=$$?; \
+	    dirs=$$(for task in $$tasks; do echo "$$build/$${job}_$$task"; done); \
+	  else \
+	    ( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d "$$build/$$job" "$$job.sby" ) \
+	      > "$$build/$$job.log" 2>&1 || rc=$$?; \
+	    dirs="$$build/$$job"; \
+	  fi; \
 	  seconds=$$(( $$(date +%s) - start )); \
-	  status=$$(head -n 1 "$$build/$$job/status" 2>/dev/null | cut -d ' ' -f 1 || true); \
+	  status=PASS; \
+	  for dir in $$dirs; do \
+	    task_status=$$(head -n 1 "$$dir/status" 2>/dev/null | cut -d ' ' -f 1 || true); \
+	    [ "$$task_status" = "PASS" ] || status="$${task_status:-NONE} in $$(basename $$dir)"; \
+	  done; \
 	  if [ "$$rc" -eq 0 ] && [ "$$status" = "PASS" ]; then \
 	    echo "formal: PASS $$job ($$seconds s)"; \
 	    passed=$$((passed + 1)); \
