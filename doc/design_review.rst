@@ -169,8 +169,10 @@ not exist yet.
        state differ by at most 6B = 48768.
      - Proof mz_tcs_pm_compare (``make formal``): the add-compare-select and
        the best-state search agree with unwrapped metrics for every spread
-       below 2^16. The spread bound itself is checked by the decoder's
-       checker in vit_wrap and vit_random, and is not proved.
+       below 2^16. Proof mz_tcs_pm_spread (``make formal``): no two metrics
+       of the decoder differ by more than 5B for any input, at the design's
+       widths. The decoder's checker asserts the same bound in every test,
+       and 4B from the fifth symbol on.
    * - One FIFO error shifted the pairing of samples and symbols for good.
      - serious
      - Fixed by zero substitution and discard counts. The testbench models the

@@ -227,9 +227,13 @@ Design
 
 Proofs and mutants
 
-- The spread bound of the trellis decoder's path metrics is not proved.
-  The proof mz_tcs_pm_compare holds for metrics closer than 2^16, and the
-  bound itself is checked in simulation by the decoder's checker only.
+- The proof mz_tcs_pm_spread proves the spread bound of 5B at every symbol.
+  The tighter bound of 4B from the fifth symbol on is checked in simulation
+  by the decoder's checker only.
+- mz_tcs_pm_spread took about 10 minutes of wall-clock time for its eight
+  tasks, two at a time, and mz_rx_schedule about 7 minutes since it takes the
+  whole decision unit, both on a heavily loaded machine. On a busier machine
+  either can reach the runner's time-out, which counts as a failure.
 - The proofs of mutants m013 and m017 take about 460 s of processor time
   each and can reach the runner's 900 s limit on a busy machine, which
   counts as a failure. The planted-fault check of the receiver front end's

@@ -1002,8 +1002,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs one SymbiYosys job for each ``.sby`` file in ``formal/``,
-with Yices as the solver. A job passes only when it ends with PASS within the
-time-out of ``formal/formal.mk``. Each proof top starts in reset and leaves
+with Yices as the solver, or Bitwuzla where the job names it. A job passes
+only when it ends with PASS within the time-out of ``formal/formal.mk``. A job
+split into tasks runs ``JOBS`` tasks at a time, gets the time-out once for
+each round of tasks, and passes only when every task passes. Each proof top starts in reset and leaves
 every input free that no assumption names. The proof front end reads
 immediate assertions and clocked ``assert property`` of one expression, so the
 properties are written in that form in ``formal/``. The same properties run in
@@ -1035,6 +1037,9 @@ mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction,
                    search keeps the smaller state, for every pair
                    of 17-bit metrics whose unwrapped values differ
                    by less than 2^16
+mz_tcs_pm_spread   No two path metrics of the trellis decoder       k-induction, 2,  625 s
+                   differ by more than 5B = 40640, for any input    8 tasks
+                   of the decoder, and no branch metric exceeds B
 ================== ================================================ ================ ========
 
 The times are those of one ``make formal`` run. The proof top of
@@ -1048,9 +1053,29 @@ ready are free inputs.
 In mz_tcs_pm_compare the metrics of the add-compare-select are any values the
 registers can hold, and the branch metrics are free.
 
-The spread bound of the receiver specification (no two compared metrics
-2^16 or more apart) is not proved, so mz_tcs_pm_compare holds under that
-bound as an assumption. The known issues list the attempt.
+mz_tcs_pm_spread takes the whole trellis decoder (``mz_tcs_viterbi``) at the
+design's widths, with free symbols, rates, slots and clears. The spread of
+the receiver specification (section Trellis decoder) is not inductive by
+itself, so the proof carries a bound for each ordered pair of states.
+PM(a) - PM(b), taken modulo 2^17 as a signed number, must not exceed
+W(a, b) B, with the table W computed in the property module. The bounds
+start from the metrics of DATA symbol 0 (0 for state 0 and 2 for the others,
+in units of B). One symbol turns the bound of a pair into one more than the
+smallest bound between a predecessor of a and the worst predecessor of b,
+because a branch into a costs at most B and the branch kept by b costs
+nothing. W(a, b) is the largest of these bounds over the first five symbols,
+after which they repeat. W never exceeds 5, and 5B + B is below 2^16, so the
+modular comparison of mz_tcs_pm_compare is exact under it. The pair bounds
+hold at DATA symbol 0 and carry over every symbol, clear and reset, so the
+proof closes in one step. It is split into eight tasks of 15 state pairs each. Every task
+assumes that all pairs held in the cycle before and proves its own pairs in
+this cycle, so the tasks together cover every pair. The branch metric bound
+(at most B = 8128) is proved in each task from the branch unit's registers.
+
+The same spread bound is asserted in the decoder's checker in every test
+that runs the decoder, together with the tighter bound of 4B from the fifth
+symbol after DATA symbol 0 on. The tighter bound is checked in simulation
+only.
 
 Mutants
 -------
