@@ -24,13 +24,14 @@ Tests that fail
 
 These tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing. On the short loop the back-to-back tests agree with the
+failing. Before the feedback equalizer was held until the equalizer
+starts, the back-to-back tests on the short loop agreed with the
 fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
 and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
-decoder in every beat, so the failures of ``b2b_duplex_short`` and
-``b2b_data_short`` lie in the link itself: the model fails in the same
-way. ``b2b_startup``, ``b2b_l1_frame0_to_*``, ``b2b_l1_frame1_to_*``,
-``b2b_l2_rate`` and ``b2b_postcursor`` pass.
+decoder in every beat, so the failure of ``b2b_duplex_short`` lies in the
+link itself: the model fails in the same way. Every test that trains now
+also differs from the model, because the design does not yet hold its
+feedback equalizer until the equalizer starts.
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
@@ -47,23 +48,73 @@ Test                        Stimulus, expected and seen
                             to 16 dB in DUPLEX_TRAIN on every pair, and slave pair 0
                             misconverges (slicer MSE -12 dB). The design equals the
                             model.
-``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Seen:
-                            training converges on seven of eight pairs, but in DATA
-                            the slicer MSE is -28.8 dB on every pair, the MSE of a
-                            uniform error, 27 to 87 % of the beats differ from the
-                            far end's payload, and five phase words wander by 5,870
-                            to 46,718 against the test's limit of 4,096. The loss of
-                            echo cancellation seen in ``b2b_duplex_short`` is the
-                            likely cause. The design equals the model and its
-                            decoder.
-``b2b_data_long``,          Long loop. Master pair 0 differs from the fixed-point
-``b2b_duplex_long``         model from symbol 65 (z -64 where the model gives -32),
-                            the one comparison in which the design and the model
-                            part. Not yet traced.
-``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
-``b2b_duplex_medium``       limit (1,211,291 on master pair 0) and the DUPLEX_TRAIN
-                            slicer MSE is about -2 dB against 5 dB of the
+``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Every
+                            pair carries data: no beat differs from the far end's
+                            payload, the slicer MSE of every pair (-34.3 to
+                            -35.9 dB) is within 0.4 dB of its float reference, and
+                            the phase words wander by 98 to 330. Expected: the design
+                            equals the model. Seen: the design adapts the feedback
+                            equalizer before ``SEQ_STATUS.FFE_ON``, so y, a, e and
+                            the phase word differ from the model from symbol 181,
+                            and 6 and 11 beats of slave pairs 0 and 1 differ from
+                            the model's decoder early in DATA.
+``rx_decision_echo``,       FAR_TRAIN or DUPLEX_TRAIN before the equalizer starts.
+``rx_snapshot_loops``,      Expected: the feedback taps hold until
+``seq_erle``,               ``SEQ_STATUS.FFE_ON`` (receiver specification, section
+``seq_silence``,            Decision unit in training). Seen: the design adapts
+``seq_slave_onset``,        them, so y, a and e differ from the model (for example
+``b2b_startup``,            ``seq_erle``, symbol 1648, export tap 1 -2 where the
+``b2b_l1_frame*_to_*``,     model gives 0, and ``b2b_startup``, slave pair 1,
+``b2b_l2_rate``,            symbol 232). ``b2b_l1_frame*``, ``b2b_l2_rate`` and
+``b2b_postcursor``          ``b2b_postcursor`` were not run against this rule. They
+                            are listed because they train in the same way.
+``b2b_data_long``,          Long loop. The testbench gives the model the long loop's
+``b2b_duplex_long``         receive gain (2.0) only after it has configured both
+                            chips, while the design applies ``RX_GAIN`` from the frame
+                            boundary after the write, as the interface specification
+                            gives. The residuals of the last IDLE symbols therefore
+                            differ by a factor of two. Once ``RX_FFE_REF`` (32.0 on
+                            this loop) is committed at SILENCE, they reach z, y and e
+                            of symbols 65 to 67 on pairs 0 and 1 of both chips (z -64
+                            where the model gives -32). With the gain given to the
+                            model at its write, the design equals the model in every
+                            compared value and its decoder in every beat. In
+                            ``b2b_data_long`` the DATA slicer MSE is then -27.95 to
+                            -28.19 dB against -28.82 to -28.91 dB of the
+                            floating-point model, the phase words wander 36,571 to
+                            2,007,540 against the limit of 4,096, and about 87 % of
+                            the beats differ from the far end's payload, as on the
+                            short loop. In ``b2b_duplex_long`` the full-duplex ERLE
+                            falls from 42.6 to 46.5 dB at the end of echo training to
+                            about -14 dB in DUPLEX_TRAIN on every pair, in the design
+                            and the model alike, and the DUPLEX_TRAIN slicer MSE is
+                            -0.3 to -0.5 dB against 19.4 to 19.8 dB of the
                             floating-point model.
+``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
+``b2b_duplex_medium``       limit (1,211,291 on master pair 0). Before the step
+                            control was normalized by the filtered symbols, the
+                            decision update diverged (full-duplex ERLE -13 dB, slicer
+                            MSE -2 dB against 5 dB of the floating-point model). Since,
+                            it no longer diverges, and the design differs from the
+                            model from the first DUPLEX_TRAIN symbol. The timing loop
+                            has no good stable phase on this loop (see the
+                            weaknesses).
+Top-level tests in the      Every top-level test that runs a pair in DUPLEX_TRAIN,
+decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
+                            ``apb_regs``, ``coef_resets``, ``dac_underflow_align``,
+                            ``fifo_rate_offset``, ``los_ref_move``,
+                            ``pll_ref_failover``, ``reset_mid_traffic``,
+                            ``rx_commit_index``, ``rx_decision_echo``,
+                            ``rx_path_metrics``, ``rx_payload_backpressure``,
+                            ``rx_snapshot_loops``, ``seq_erle``, ``tx_bank_swap``,
+                            ``tx_data_index``, ``tx_long_jitter``,
+                            ``tx_modulo_boundary``, ``tx_pam_all``,
+                            ``tx_training_export`` and ``tx_underrun`` (seed 1, each
+                            run once). Expected: P and g equal to the model. Seen: the
+                            design still forms P from x and g with mu 2^31 / D there,
+                            for example g saturated against 0xaac0000 of the model at
+                            P = 0, and P 0x20000000 against 0x1fe00701 in the first
+                            DUPLEX_TRAIN frame of ``rx_decision_echo``.
 ``b2b_l1_marker_to_*``      A marker with 12 errors. Not every pair reaches DATA by
                             frame 14,364, and one pair differs from the model in y
                             and e from about symbol 14,500.
@@ -112,16 +163,20 @@ full design                     slack by the synthesis    present design (1,124,
                                                           estimate. Figures move by up to
                                                           0.9 ns between runs of nearly the
                                                           same design.
-Data-mode acceptance            Not measured              Slicer MSE within 0.5 dB of the
-                                                          floating-point model and decoded
-                                                          bits equal to the C trellis decoder
-                                                          on every test loop: the link does
-                                                          not yet carry data back to back
-                                                          (``b2b_data_short``). The model's
-                                                          self-test measures the fixed-point
-                                                          chain 0.35 dB from the
-                                                          floating-point chain on a synthetic
-                                                          channel (``make selftest``).
+Data-mode acceptance            Met on the short loop at  Slicer MSE within 0.5 dB of the
+                                3 bits by the model       floating-point model and decoded
+                                (``make b2b-model``,      bits equal to the C trellis decoder
+                                seeds 1 to 8) and by the  on every test loop. On the short
+                                design's payload in       loop at 4 to 6 bits the model's
+                                ``b2b_data_short``        link errs (``make b2b-model`` with
+                                                          ``-bits``), because the slicer
+                                                          error of -35 dB after the
+                                                          shortened training is uniform at
+                                                          5 and 6 bits. The medium and long
+                                                          loops do not train (slicer MSE
+                                                          near -1 dB in DUPLEX_TRAIN on the
+                                                          medium loop) and their float
+                                                          reference diverges.
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not
@@ -145,8 +200,32 @@ Link and back-to-back testbench
 - The reset value of ``RX_FFE_REF`` (1.0) is too small for the short loop.
   With the test shaper the main cursor is 0.191 of full scale, so the
   decision-directed training starts from a closed eye. The back-to-back
-  bench now sets the reference tap from the shaped symbol response (4.180),
-  and firmware must do the same from the loop.
+  bench sets the reference tap to the unit cursor from the shaped symbol
+  response (5.225), and firmware must do the same from the loop. With 0.8
+  of it, the cursor reaches only 0.91 by the end of the shortened
+  DUPLEX_TRAIN, and no pair carries data at 3 bits (``make b2b-model`` with
+  ``-share 0.8``).
+- On the long loop the unit cursor needs a reference value of about 59 at
+  the loop's ``RX_GAIN`` of 2.0, beyond the range of ``RX_FFE_REF``
+  (below 32), so the bench clamps it. An ``RX_GAIN`` of 4.0 would bring it
+  to about 30, and the echo sum of the long loop (0.619 at 2.0) would stay
+  below the 1.9 of the generator's check.
+- The manual data bring-up commits DATA on both chips at one boundary, so
+  each receiver enters data mode one loop delay (33 symbols) before the far
+  end's first precoded symbol. Receive DATA symbol s is then not transmit
+  DATA symbol s of the far end, the decoder starts in state 0 on a training
+  symbol, and the payload is compared at the best offset. The marker of the
+  sequencer bring-up lines them up exactly.
+- ``make b2b-model`` adds NEXT from the one sibling pair that the model
+  holds, where the back-to-back tests add it from three.
+- Without the hold of the feedback equalizer, a slave pair whose sampling
+  offset is 6,000 to 7,000 units of T/196608 locks about half a symbol
+  late and carries no data (``make b2b-model`` with ``-offset 6000`` on the
+  model before the hold). With the hold it carries data.
+- The cursor of y(n) reaches about 0.98 by the end of the shortened
+  training, which is enough at 3 bits only. The specification gives no
+  bound on the cursor at the export, and the MSE check at the end of
+  DUPLEX_TRAIN is the only gate before DATA.
 - The startup tests set ``SEQ_ERLE_MIN`` to 1 and ``SEQ_MSE_MAX`` to
   -12 dB, because the monitors give only 6.5 to 6.8 dB of ERLE after the
   shortened final echo training on the short loop. These checks are not
@@ -161,6 +240,34 @@ Link and back-to-back testbench
   residuals, so a fault of their front end or echo canceller is not found.
 - Echo training in the back-to-back tests is shortened to 3,000 to 6,000
   symbols, below the 30,000 of the ERLE target.
+- The timing detector works on y(n), after the feedback sum, which has
+  removed the postcursor, so the loop settles where the precursor at y
+  vanishes. Measured on the model with the sampling phase held at eight
+  values, the only stable phase on the short loop lies at the edge where
+  the eye closes (slicer MSE -12 dB one eighth of a symbol away from -22 dB),
+  which is where slave pair 0 of ``b2b_duplex_short`` ends, and on the medium
+  loop it is the phase with the worst MSE (-12 dB against -18 dB). The loop
+  also moves the phase after the echo canceller was trained, most in the
+  slave's FAR_TRAIN after its final ECHO_TRAIN (0.08 symbol on the short
+  loop), which alone lowers the ERLE from 46 to 18 dB with the canceller
+  frozen. With the phase held, the full-duplex ERLE of the model stays at
+  35 to 41 dB on the short and medium loops. None of twelve settings of
+  ``RX_TIMING.KP`` (8 to 12), ``KI`` and ``I_EN`` tried on the model removes
+  this.
+- With the decision source normalized, its update in DUPLEX_TRAIN settles
+  where the residual echo is a few percent of the slicer error, so the
+  full-duplex ERLE follows the slicer MSE of training (-25 dB on the short
+  loop) and stays below the test's limit of 1 dB under the training ERLE
+  even with the phase held.
+- The normalized decision update is below half a coefficient LSB for small
+  errors: on the medium loop for an error below about -37 dB, on the long
+  loop earlier, so the canceller holds there instead of following. The
+  model's self-test shows the fixed-point chain 0.42 dB from the
+  floating-point chain on its synthetic loop at -66 dB, against 0.35 dB
+  before.
+- On the long loop the reference tap is clipped to 32, so xf reaches the
+  limit of its format (Q4.11) already with 2-PAM symbols and saturates in
+  DATA.
 - The specification gives no figure for phase wander. The data tests use
   4,096 (1/16 symbol) peak to peak over 3,000 DATA symbols.
 - b_1 of the postcursor loop is compared with the models, not with the

@@ -133,6 +133,7 @@ class mz_b2b_end;
   bit mse_on;
   real mse_design;
   real mse_float;
+  real mse_model;
   longint unsigned mse_symbols;
   real mon_float;
   bit erle_on;
@@ -366,7 +367,8 @@ class mz_b2b_end;
   endfunction
 
   function bit dfe_adapts(longint unsigned n);
-    return (state == ST_FAR_TRAIN || state == ST_DUPLEX_TRAIN) && !in_guard(n) && !data_mode;
+    return ffe_on && (state == ST_FAR_TRAIN || state == ST_DUPLEX_TRAIN) && !in_guard(n) &&
+        !data_mode;
   endfunction
 
   // Frame boundary: the state of frame n + 1
@@ -804,12 +806,14 @@ class mz_b2b_end;
       if (!dec_seen) missing_dec++;
       mz_b2b_float_symbol(chip, pair, residual[0], residual[1], ref_tap, ref_value, int'(ffe_adapts(
                           n)), ffe_mu, int'(dfe_adapts(n)), dfe_mu, int'(data_mode), rx_bits);
+      // Take the model's floating-point chain where the model runs the end
       e_design = real'(dec_e) / B2B_SLICER_ONE;
-      e_float  = mz_b2b_float_e(chip, pair);
+      e_float  = model_pair >= 0 ? model_e : mz_b2b_float_e(chip, pair);
       mon_float += (e_float * e_float - mon_float) / real'(1 << mon_shift);
       if (mse_on) begin
         mse_design += e_design * e_design;
         mse_float += e_float * e_float;
+        mse_model += (real'(model_e_fixed) / B2B_SLICER_ONE) ** 2;
         mse_symbols++;
       end
       if (power_on) begin
@@ -882,6 +886,7 @@ class mz_b2b_end;
     mse_on = 1;
     mse_design = 0.0;
     mse_float = 0.0;
+    mse_model = 0.0;
     mse_symbols = 0;
   endfunction
 
@@ -907,6 +912,11 @@ class mz_b2b_end;
   function real mse_design_db();
     if (mse_symbols == 0) return 999.0;
     return b2b_db(mse_design / mse_symbols);
+  endfunction
+
+  function real mse_model_db();
+    if (mse_symbols == 0) return 999.0;
+    return b2b_db(mse_model / mse_symbols);
   endfunction
 
   function real mse_float_db();
