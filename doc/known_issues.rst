@@ -337,10 +337,11 @@ Proofs and mutants
 - The proof mz_tcs_pm_spread proves the spread bound of 5B at every symbol.
   The tighter bound of 4B from the fifth symbol on is checked in simulation
   by the decoder's checker only.
-- mz_tcs_pm_spread took about 10 minutes of wall-clock time for its eight
-  tasks, two at a time, and mz_rx_schedule about 7 minutes since it takes the
-  whole decision unit, both on a heavily loaded machine. On a busier machine
-  either can reach the runner's time-out, which counts as a failure.
+- mz_tcs_pm_spread took 562 s of wall-clock time for its eight tasks, two at
+  a time, and mz_rx_schedule 316 s since it takes the whole decision unit,
+  both on a loaded machine. mz_nlms_divisor took 589 s in the same run. On a
+  busier machine these can reach the runner's time-out, which counts as a
+  failure.
 - The proofs of mutants m013 and m017 take about 460 s of processor time
   each and can reach the runner's 900 s limit on a busy machine, which
   counts as a failure. The planted-fault check of the receiver front end's

@@ -1037,13 +1037,13 @@ itself or through a checker of their own in ``rtl/checkers/``.
 ================== ================================================ ================ ========
 Job                What it proves                                   Kind and depth   Time
 ================== ================================================ ================ ========
-mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  21 s
+mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  15 s
                    RAM reads and write-back, delta loads and uses,
                    reduction, rounding and estimate slots
-mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  74 s
-mz_nlms_step       Step control gain hold and load slots            k-induction, 28  25 s
+mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  589 s
+mz_nlms_step       Step control gain hold and load slots            k-induction, 28  39 s
 mz_nlms_update     Step control update condition                    k-induction, 56  5 s
-mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  417 s
+mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  316 s
                    38 and once a frame, the decision and error
                    pulses only in slot 40 and once a frame, after
                    z(n), xf only in slot 31, equalizer writes only
@@ -1053,18 +1053,19 @@ mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction,
                    the feedback sum rounded in slots 8 to 35, and
                    the equalizer's error always that of the last
                    decision slot (zero without a decision)
-mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   6 s
+mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   7 s
                    the candidate that is smaller as an unwrapped
                    number, and the first level of the best-state
                    search keeps the smaller state, for every pair
                    of 17-bit metrics whose unwrapped values differ
                    by less than 2^16
-mz_tcs_pm_spread   No two path metrics of the trellis decoder       k-induction, 2,  625 s
+mz_tcs_pm_spread   No two path metrics of the trellis decoder       k-induction, 2,  562 s
                    differ by more than 5B = 40640, for any input    8 tasks
                    of the decoder, and no branch metric exceeds B
 ================== ================================================ ================ ========
 
-The times are those of one ``make formal`` run. The proof top of
+The times are those of one ``make formal JOBS=2`` run on a loaded machine.
+The proof top of
 mz_rx_schedule holds the frame timer, the receive unit and the whole decision
 unit (``mz_tcs``), joined as in the pair, and no module is black-boxed. z(n)
 reaches the slicer with the value the receive unit forms, and the marker, the

@@ -134,7 +134,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.4 dB, no payload beat wrong on 8 pairs, 17 beats differ from the model's decoder (feedback hold not yet in the RTL) | within 0.5 dB, equal | `make b2b-model`, `make test` (`b2b_data_short`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 163 passed, 0 failed, 19 runs of 16 listed known failures | all pass | `make test` |
-| Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, receive schedule) | 6 proved, unbounded | all proved | `make formal` |
+| Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (22 of 30 rows drawn so far) | 18 killed, 4 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, before the receive units and sequencer joined | 97.8 % line, 98.5 % branch (points as Verilator counts them) | 90 % | `make coverage` |
 | Cells, area, SRAM macros (full design) | 1,124,322 cells, 21.16 mm2, 108 macros | | `make synth` |
