@@ -993,11 +993,13 @@ in symbol order. A beat in any other slot or frame is an error. Beats are also
 compared with the payload where every symbol from 16 before the beat to the one
 that releases it had a noise peak of h/2 or less and did not saturate.
 
-Noise peaks run from zero to eight times h. A few symbols are placed eight
-turns out so that y saturates, and some streams start with the far end's coder
-already running. ``clear_i`` is high outside the streams. It rises after the
-last symbol of a stream in any slot but 45, and falls before the first symbol
-of the next. A beat due after the clear starts must not appear.
+Noise peaks run from zero to eight times h. They are taken from a fixed list,
+swept upward in steps of h/2, or drawn at random, depending on the test. A few
+symbols are placed eight turns out so that y saturates, and some streams start
+with the far end's coder already running. ``clear_i`` is high outside the
+streams. It rises after the last symbol of a stream in any slot but 45, and
+falls before the first symbol of the next. A beat due after the clear starts
+must not appear.
 
 ================================ =============================================================
 Test                             What it checks
@@ -1016,6 +1018,14 @@ Test                             What it checks
                                  between beats.
 ``vit_clear``                    60 streams of 1 to 150 symbols, clears in at least 30 slots,
                                  and at least 10 clears that discard beats
+``vit_noise_random``             Eight streams, two at each rate, with a noise peak drawn at
+                                 random for each regime, a quarter of them h/2 or less. At
+                                 least 2,000 beats and a payload check at each rate, and at
+                                 least 200 symbols in each band of h from 0 to 8h.
+``vit_noise_b3`` to              Three streams at one rate (3, 4, 5 or 6 bits), the noise
+``vit_noise_b6``                 peak swept from 0 to 8h in steps of h/2 and over again. At
+                                 least 5,000 beats, none at another rate, a payload check,
+                                 and at least 80 symbols at each step of the sweep.
 ================================ =============================================================
 
 A start metric of 16000 in place of 16256 is not seen by these tests. The
@@ -1025,8 +1035,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs one SymbiYosys job for each ``.sby`` file in ``formal/``,
-with Yices as the solver. A job passes only when it ends with PASS within the
-time-out of ``formal/formal.mk``. Each proof top starts in reset and leaves
+with Yices as the solver, or Bitwuzla where the job names it. A job passes
+only when it ends with PASS within the time-out of ``formal/formal.mk``. A job
+split into tasks runs ``JOBS`` tasks at a time, gets the time-out once for
+each round of tasks, and passes only when every task passes. Each proof top starts in reset and leaves
 every input free that no assumption names. The proof front end reads
 immediate assertions and clocked ``assert property`` of one expression, so the
 properties are written in that form in ``formal/``. The same properties run in
@@ -1036,13 +1048,13 @@ itself or through a checker of their own in ``rtl/checkers/``.
 ================== ================================================ ================ ========
 Job                What it proves                                   Kind and depth   Time
 ================== ================================================ ================ ========
-mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  21 s
+mz_ec_schedule     Echo canceller frame schedule at ``LANES`` 2:    k-induction, 56  15 s
                    RAM reads and write-back, delta loads and uses,
                    reduction, rounding and estimate slots
-mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  74 s
-mz_nlms_step       Step control gain hold and load slots            k-induction, 28  25 s
+mz_nlms_divisor    Step control power bound and divisor floor       k-induction, 56  589 s
+mz_nlms_step       Step control gain hold and load slots            k-induction, 28  39 s
 mz_nlms_update     Step control update condition                    k-induction, 56  5 s
-mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  15 s
+mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction, 56  316 s
                    38 and once a frame, the decision and error
                    pulses only in slot 40 and once a frame, after
                    z(n), xf only in slot 31, equalizer writes only
@@ -1052,25 +1064,52 @@ mz_rx_schedule     Receive schedule of the pair: z(n) only in slot  k-induction,
                    the feedback sum rounded in slots 8 to 35, and
                    the equalizer's error always that of the last
                    decision slot (zero without a decision)
-mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   6 s
+mz_tcs_pm_compare  The add-compare-select keeps, for every state,   k-induction, 4   7 s
                    the candidate that is smaller as an unwrapped
                    number, and the first level of the best-state
                    search keeps the smaller state, for every pair
                    of 17-bit metrics whose unwrapped values differ
                    by less than 2^16
+mz_tcs_pm_spread   No two path metrics of the trellis decoder       k-induction, 2,  562 s
+                   differ by more than 5B = 40640, for any input    8 tasks
+                   of the decoder, and no branch metric exceeds B
 ================== ================================================ ================ ========
 
-The times are those of one ``make formal`` run. In mz_rx_schedule the decision
-unit's mode, slicer and feedback equalizer are joined in the proof top as the
-receiver specification connects them, because the decision unit's top is not
-built yet. The slicer takes z(n) with a free value and a free feedback sum, so
-the proof covers every value and keeps the multipliers out. In
-mz_tcs_pm_compare the metrics of the add-compare-select are any values the
+The times are those of one ``make formal JOBS=2`` run on a loaded machine.
+The proof top of
+mz_rx_schedule holds the frame timer, the receive unit and the whole decision
+unit (``mz_tcs``), joined as in the pair, and no module is black-boxed. z(n)
+reaches the slicer with the value the receive unit forms, and the marker, the
+trellis decoder's take and the feedback sum come from the decision unit
+itself. The control unit's configuration, the converter samples, the echo
+estimate, the transmit symbols, the coefficient requests and the payload
+ready are free inputs.
+In mz_tcs_pm_compare the metrics of the add-compare-select are any values the
 registers can hold, and the branch metrics are free.
 
-The spread bound of the receiver specification (no two compared metrics
-2^16 or more apart) is not proved, so mz_tcs_pm_compare holds under that
-bound as an assumption. The known issues list the attempt.
+mz_tcs_pm_spread takes the whole trellis decoder (``mz_tcs_viterbi``) at the
+design's widths, with free symbols, rates, slots and clears. The spread of
+the receiver specification (section Trellis decoder) is not inductive by
+itself, so the proof carries a bound for each ordered pair of states.
+PM(a) - PM(b), taken modulo 2^17 as a signed number, must not exceed
+W(a, b) B, with the table W computed in the property module. The bounds
+start from the metrics of DATA symbol 0 (0 for state 0 and 2 for the others,
+in units of B). One symbol turns the bound of a pair into one more than the
+smallest bound between a predecessor of a and the worst predecessor of b,
+because a branch into a costs at most B and the branch kept by b costs
+nothing. W(a, b) is the largest of these bounds over the first five symbols,
+after which they repeat. W never exceeds 5, and 5B + B is below 2^16, so the
+modular comparison of mz_tcs_pm_compare is exact under it. The pair bounds
+hold at DATA symbol 0 and carry over every symbol, clear and reset, so the
+proof closes in one step. It is split into eight tasks of 15 state pairs each. Every task
+assumes that all pairs held in the cycle before and proves its own pairs in
+this cycle, so the tasks together cover every pair. The branch metric bound
+(at most B = 8128) is proved in each task from the branch unit's registers.
+
+The same spread bound is asserted in the decoder's checker in every test
+that runs the decoder, together with the tighter bound of 4B from the fifth
+symbol after DATA symbol 0 on. The tighter bound is checked in simulation
+only.
 
 Mutants
 -------
