@@ -16,8 +16,10 @@ class mz_b2b_end;
   int pending_state = -1;
   longint unsigned pending_frame;
 
-  // Receive settings as programmed
+  // Receive settings as programmed, with an RX_GAIN write waiting for its boundary
   int gain = RX_GAIN_RESET;
+  int gain_pending = -1;
+  longint unsigned gain_frame;
   int ref_tap = 10;
   int ref_value = 'h040000;
   int ffe_mu = 10;
@@ -174,6 +176,8 @@ class mz_b2b_end;
 
   function void global_reset();
     state = ST_IDLE;
+    gain = RX_GAIN_RESET;
+    gain_pending = -1;
     last_growth_valid = 0;
     pending_state = -1;
     ffe_on = 0;
@@ -381,6 +385,7 @@ class mz_b2b_end;
     end
     model_transmit(next_frame - 1);
     if (auto_seq) enter(next_frame, next_state, events);
+    take_gain(next_frame);
     if (reset_pending && next_frame == reset_frame + 2) begin
       reset_pending = 0;
       in_pair_reset = 0;
@@ -416,6 +421,17 @@ class mz_b2b_end;
       data_mode = 0;
     end
     if (!adc_started && adc_written >= 4) adc_started = 1;
+  endfunction
+
+  // RX_GAIN is not staged, so the model takes it at the boundary after the
+  // write, and the float chain takes a new copy of the settings
+  function void take_gain(longint unsigned next_frame);
+    if (gain_pending < 0 || next_frame != gain_frame + 1) return;
+    gain = gain_pending;
+    gain_pending = -1;
+    if (model_pair < 0) return;
+    mz_model_rx_set_gain(model_pair, gain);
+    mz_model_float_config(model_pair);
   endfunction
 
   // Sequencer of a model pair at the boundary that ends frame n, fed with the

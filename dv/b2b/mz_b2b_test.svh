@@ -238,8 +238,8 @@ virtual class mz_b2b_test;
       mz_b2b_end e = env.ends[c][p];
       foreach (shaper[j]) write_ok(c, pair_addr(p, B2B_SHP_BANK0 + 4 * j), 32'(shaper[j]));
 
-      // Set the echo canceller steps
-      write_ok(c, pair_addr(p, REG_RX_GAIN), 32'(plan.gain));
+      // Set the gain and the echo canceller steps
+      set_gain(c, p, plan.gain);
       for (int i = 0; i < NLMS_GEARS; i++) begin
         write_ok(c, pair_addr(p, REG_NLMS_MU_GEAR0 + 4 * i), 32'(B2B_MU_GEAR[i]));
       end
@@ -255,7 +255,6 @@ virtual class mz_b2b_test;
       write_ok(c, pair_addr(p, REG_RX_DFE_CTRL), 32'(plan.dfe_mu));
       write_ok(c, pair_addr(p, REG_SEQ_GUARD), 32'(plan.guard));
       write_ok(c, pair_addr(p, REG_RATE), {21'h0, 3'(plan.rx_bits), 5'h0, 3'(plan.rx_bits)});
-      e.gain = plan.gain;
       e.ref_value = ref_value;
       e.ffe_mu = plan.ffe_mu;
       e.dfe_mu = plan.dfe_mu;
@@ -266,6 +265,14 @@ virtual class mz_b2b_test;
     end
     read_ok(c, REG_CHIP_CTRL, data);
     check(data[0] == c[0], $sformatf("chip %0d: CHIP_CTRL.ROLE reads %0d", c, data[0]));
+  endtask
+
+  // RX_GAIN of one pair, which the model takes at the boundary after the write
+  task set_gain(int c, int p, int value);
+    longint unsigned done_cycle;
+    write_at(c, pair_addr(p, REG_RX_GAIN), 32'(value), done_cycle);
+    env.ends[c][p].gain_pending = value;
+    env.ends[c][p].gain_frame = frame_of(done_cycle);
   endtask
 
   // Measurement window at the end of a segment: 2,000 symbols, or half of a
@@ -348,7 +355,6 @@ virtual class mz_b2b_test;
           mz_model_write_shp(mp, 0, j, shaper[j]);
           mz_model_write_shp(mp, 1, j, shaper[j]);
         end
-        mz_model_rx_set_gain(mp, e.gain);
         for (int i = 0; i < NLMS_GEARS; i++) mz_model_ec_set_mu_gear(mp, i, B2B_MU_GEAR[i]);
         for (int i = 0; i < NLMS_GEAR_LENS; i++) mz_model_ec_set_gear_len(mp, i, B2B_GEAR_LEN[i]);
         mz_model_rxd_set_ffe(mp, e.ref_tap, e.ref_value, e.ffe_mu);
