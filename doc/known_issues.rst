@@ -68,28 +68,26 @@ Test                        Stimulus, expected and seen
 ``b2b_l2_rate``,            symbol 232). ``b2b_l1_frame*``, ``b2b_l2_rate`` and
 ``b2b_postcursor``          ``b2b_postcursor`` were not run against this rule. They
                             are listed because they train in the same way.
-``b2b_data_long``,          Long loop. The testbench gives the model the long loop's
-``b2b_duplex_long``         receive gain (2.0) only after it has configured both
-                            chips, while the design applies ``RX_GAIN`` from the frame
-                            boundary after the write, as the interface specification
-                            gives. The residuals of the last IDLE symbols therefore
-                            differ by a factor of two. Once ``RX_FFE_REF`` (32.0 on
-                            this loop) is committed at SILENCE, they reach z, y and e
-                            of symbols 65 to 67 on pairs 0 and 1 of both chips (z -64
-                            where the model gives -32). With the gain given to the
-                            model at its write, the design equals the model in every
-                            compared value and its decoder in every beat. In
-                            ``b2b_data_long`` the DATA slicer MSE is then -27.95 to
-                            -28.19 dB against -28.82 to -28.91 dB of the
-                            floating-point model, the phase words wander 36,571 to
-                            2,007,540 against the limit of 4,096, and about 87 % of
-                            the beats differ from the far end's payload, as on the
-                            short loop. In ``b2b_duplex_long`` the full-duplex ERLE
-                            falls from 42.6 to 46.5 dB at the end of echo training to
-                            about -14 dB in DUPLEX_TRAIN on every pair, in the design
-                            and the model alike, and the DUPLEX_TRAIN slicer MSE is
-                            -0.3 to -0.5 dB against 19.4 to 19.8 dB of the
-                            floating-point model.
+``b2b_data_long``,          Long loop. Expected: the link carries data as on the
+``b2b_duplex_long``         short loop. Seen: the design equals the fixed-point
+                            model in every compared value and its decoder in every
+                            beat, and the link fails in the model alike. In
+                            ``b2b_data_long`` the echo training ERLE is 31.3 to
+                            36.5 dB and the DATA slicer MSE -28.75 to -28.96 dB,
+                            within 0.2 dB of the floating-point model, but the
+                            phase words wander 23,803 to 1,025,463 against the
+                            limit of 4,096, and 2,948 to 2,992 of the 3,404 beats
+                            of each pair differ from the far end's payload. The
+                            model's decisions agree in sign with the far end's
+                            symbols in only 66 to 74 % of FAR_TRAIN symbols and 58
+                            to 65 % of DUPLEX_TRAIN symbols. In
+                            ``b2b_duplex_long`` (no NEXT) the full-duplex ERLE
+                            falls from 42.7 to 50.1 dB at the end of echo training
+                            to 1.7 to 4.8 dB in DUPLEX_TRAIN. The DUPLEX_TRAIN
+                            slicer MSE is -6.1 to -7.5 dB against -5.1 to -8.0 dB
+                            of the floating-point model, more than 0.5 dB apart on
+                            five pairs, and the slicer input power of three slave
+                            pairs falls by more than half.
 ``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
 ``b2b_duplex_medium``       limit (1,211,291 on master pair 0). Before the step
                             control was normalized by the filtered symbols, the
