@@ -272,7 +272,7 @@ virtual class mz_b2b_test;
     longint unsigned done_cycle;
     write_at(c, pair_addr(p, REG_RX_GAIN), 32'(value), done_cycle);
     env.ends[c][p].gain_pending = value;
-    env.ends[c][p].gain_frame = frame_of(done_cycle);
+    env.ends[c][p].gain_frame   = frame_of(done_cycle);
   endtask
 
   // Measurement window at the end of a segment: 2,000 symbols, or half of a
