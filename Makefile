@@ -63,7 +63,7 @@ PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
 COUNT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
 TEST_LIST = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'
 
-.PHONY: ci check-tools lint elab selftest test coverage mutants loops b2b-model clean
+.PHONY: ci check-tools lint elab selftest test coverage mutants loops b2b-model b2b-duplex-model clean
 
 ci: check-tools lint selftest test elab formal mutants
 	@cat $(BUILD)/selftest/summary.txt $(BUILD)/test/summary.txt $(BUILD)/formal/summary.txt \
@@ -170,6 +170,15 @@ b2b-model:
 	  dv/b2b/mz_b2b_channel.c -lm
 	@$(BUILD)/b2b-model/mz_b2b_model_link -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
 	  | tee $(BUILD)/b2b-model/$(B2B_MODEL_LOOP).txt
+
+# Full-duplex training of b2b_duplex_* on the C model alone, with the ERLE of both ends
+b2b-duplex-model:
+	@mkdir -p $(BUILD)/b2b-model
+	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model \
+	  -o $(BUILD)/b2b-model/mz_b2b_model_duplex dv/b2b/mz_b2b_model_duplex.c dv/model/mz_model.c \
+	  dv/b2b/mz_b2b_channel.c -lm
+	@$(BUILD)/b2b-model/mz_b2b_model_duplex -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
+	  | tee $(BUILD)/b2b-model/duplex_$(B2B_MODEL_LOOP).txt
 
 # Test loop tables in dv/tests/cases, with the generator's checks
 loops:
