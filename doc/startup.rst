@@ -44,6 +44,14 @@ symbols of ECHO_TRAIN, FAR_TRAIN and DUPLEX_TRAIN, and
 ``SEQ_STATUS.GUARD`` is set. ``SEQ_GUARD`` must be at least the round-trip
 delay of the loop plus the onset detection delay.
 
+The slave's timing loop and equalizer acquire in segment 2, and its echo
+canceller then learns the echo at the sampling phase they have reached. You
+must therefore make ``SEQ_SEG2`` long enough for the slave's loop to settle.
+A phase that still moves in segment 4 no longer matches the trained
+canceller, and the slave's full-duplex ERLE falls far below its training
+ERLE. On the short test loop the reset value is enough and 1000 symbols are
+not (``make b2b-duplex-model``).
+
 Decisions at a frame boundary
 -----------------------------
 
