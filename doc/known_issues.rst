@@ -45,8 +45,9 @@ Test                        Stimulus, expected and seen
                             model. Before the decision source was normalized by the
                             filtered symbols, the ERLE was 14 to 16 dB on every pair
                             and slave pair 0 stayed at -12 dB. The slave loses most
-                            because its timing loop moves the sampling phase in
-                            FAR_TRAIN after its echo training (see the weaknesses).
+                            because the test shortens segment 2, so its timing loop
+                            still moves the sampling phase in FAR_TRAIN after its
+                            echo training (see the weaknesses).
 ``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Every
                             pair carries data: no beat differs from the far end's
                             payload, the slicer MSE of every pair (-34.3 to
@@ -227,24 +228,49 @@ Link and back-to-back testbench
   residuals, so a fault of their front end or echo canceller is not found.
 - Echo training in the back-to-back tests is shortened to 3,000 to 6,000
   symbols, below the 30,000 of the ERLE target.
-- The timing detector works on y(n), after the feedback sum, which has
-  removed the postcursor, so the loop settles where the precursor at y
-  vanishes. Measured on the model with the sampling phase held at eight
-  values, the only stable phase on the short loop lies at the edge where
-  the eye closes (slicer MSE -12 dB one eighth of a symbol away from -22 dB),
-  which is where slave pair 0 of ``b2b_duplex_short`` ended with the
-  reference tap at 0.8 of the cursor, and on the medium loop it is the
-  phase with the worst MSE (-12 dB against -18 dB). The loop
-  also moves the phase after the echo canceller was trained, most in the
-  slave's FAR_TRAIN after its final ECHO_TRAIN (0.08 symbol on the short
-  loop), which alone lowers the ERLE from 46 to 18 dB with the canceller
-  frozen. With the phase held, the full-duplex ERLE of the model stays at
-  35 to 41 dB on the short and medium loops. None of twelve settings of
-  ``RX_TIMING.KP`` (8 to 12), ``KI`` and ``I_EN`` tried on the model removes
-  this. The figures of this item and the next come from runs of the C model
-  and the back-to-back channel alone, with the reference tap at 0.8 of the
-  cursor, by a harness that is not kept in the repository, so no make
-  target reproduces them.
+- The timing detector works on y(n), after the feedback sum, so the loop
+  settles where the precursor at y vanishes. Once the equalizer adapts, it
+  removes that precursor at any sampling phase, and the loop keeps no
+  restoring force. With the reference tap at the unit cursor, as in the
+  tests, the short loop still settles within 1/16 symbol of its best phase
+  (phase words 38,600 to 40,700 against the best slicer MSE, -38.1 dB at
+  36,864, in runs at a fixed phase). On the medium loop the master's phase
+  moves 7,600 to 9,800 words after its echo training in two of three seeds
+  and ends about 1/10 symbol before the best phase (-18 dB against -22 dB),
+  and it slips by whole symbols in the third. The medium slave and the
+  long-loop ends slip or move by up to 1/5 symbol, whatever the length of
+  segment 2. With the phase held from the end of echo training, the
+  full-duplex ERLE is 40.1 to 41.1 dB (master) and 37.3 to 37.6 dB (slave)
+  on the medium loop and 38.9 to 40.1 dB on the long loop. These figures
+  come from ``make b2b-duplex-model`` with seeds 1 to 3 (``-seg2 1000
+  -hold`` for the held runs and ``-phase`` for the fixed ones). Earlier runs with the reference
+  tap at 0.8 of the cursor found the short loop's only stable phase at the
+  edge where the eye closes.
+- The ``b2b_duplex_*`` tests shorten segment 2 to 1,000 symbols, below
+  what the startup specification requires for the slave's timing loop to
+  settle, because with the reset value of 16,384 a run takes about half an
+  hour of the simulator on a loaded machine, against the runner's limit of
+  600 s. On the short loop in the model (``make b2b-duplex-model``, seeds 1
+  to 3) the slave's full-duplex ERLE is 14.8 to 22.3 dB after 42.6 to
+  43.2 dB of training with 1,000 symbols, and 42.7 to 43.9 dB after 42.7 to
+  43.0 dB with 16,384 (``-seg2 16384``). The master's is 38.2 to
+  41.1 dB after 43.7 to 51.1 dB either way (next items).
+- Three other detectors were tried on the model by a harness that is not
+  kept in the repository, and none is adopted. An early-late detector,
+  a(n) (u_9(n) - u_11(n)) with the reference tap at 10, has a restoring
+  force, but its intersymbol interference moves the phase by up to half a
+  symbol at ``KP`` 12, and at ``KP`` 6 to 8 it no longer acquires. The
+  difference of the two equalizer taps beside the reference tap does not
+  hold the phase either. Mueller-Muller with y(n - 1) replaced by the slicer
+  input that the reference tap alone gives (its product minus the feedback
+  sum) has one stable phase on the short loop and on the medium master,
+  but that phase still moves 4,700 to 6,500 words in DUPLEX_TRAIN, the
+  medium slave slips, and the short-loop master loses 5 to 9 dB of ERLE
+  against the present detector.
+- The figures of the next item come from runs of the C model and the
+  back-to-back channel alone, with the reference tap at 0.8 of the cursor,
+  by a harness that is not kept in the repository, so no make target
+  reproduces them.
 - With the decision source normalized, its update in DUPLEX_TRAIN settles
   where the residual echo is a few percent of the slicer error, so the
   full-duplex ERLE follows the slicer MSE of training (-25 dB on the short

@@ -679,6 +679,18 @@ cursor), ``-seg5``, ``-data``, ``-offset`` (one sampling offset tau_p for
 every pair, in units of T/196608), ``-ideal-echo`` (echo left out of the
 ADC sample and the canceller frozen) and ``-no-next``.
 
+``make b2b-duplex-model`` runs the bring-up of ``b2b_duplex_*`` on the C
+model alone, on pair 0 of each chip without NEXT. For both ends it prints
+the ERLE of residual_0 at the end of the final echo training and in the last
+2,000 DUPLEX_TRAIN symbols, the DUPLEX_TRAIN slicer MSE of both chains, and
+how far the phase word moved after echo training, and it checks the
+full-duplex ERLE against the test's limit of 1 dB below the training ERLE.
+``B2B_MODEL_ARGS`` passes ``-seed``, ``-seg2`` to ``-seg5`` (1,000, 6,000,
+6,000 and 3,000 by default, as in the tests), ``-kp``, ``-ki``,
+``-no-integrator``, ``-hold`` (the sampling phase held from the end of each
+end's echo training) and ``-phase`` (one fixed phase word for both ends,
+with no sampling offset).
+
 Sequencer bring-up
 ~~~~~~~~~~~~~~~~~~
 
