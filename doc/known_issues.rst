@@ -266,7 +266,19 @@ Link and back-to-back testbench
   sum) has one stable phase on the short loop and on the medium master,
   but that phase still moves 4,700 to 6,500 words in DUPLEX_TRAIN, the
   medium slave slips, and the short-loop master loses 5 to 9 dB of ERLE
-  against the present detector.
+  against the present detector. With ``I_EN`` clear and ``KP`` 12 the
+  medium slave reaches the same phase from every start, with a slicer MSE
+  of -28.4 dB and 34.3 to 36.4 dB of full-duplex ERLE, but the medium
+  master still moves 5,300 to 5,800 words and the long loop still slips.
+- With ``I_EN`` set, the integrator of the medium and long loops takes up a
+  frequency that is not there, and the phase word ramps by about 3 words a
+  symbol while the equalizer follows it, so the slicer MSE stays near
+  -21 dB as the phase turns. With ``I_EN`` clear and ``KP`` 8 (``make
+  b2b-duplex-model``, ``-seg2 16384 -kp 8 -no-integrator``, seeds 1 to 3)
+  the long loop's slave keeps 45.1 to 45.3 dB of full-duplex ERLE and its
+  master 36.6 to 39.0 dB, and the medium loop gives 23.5 to 31.4 dB. The
+  phase then still ends wherever acquisition left it, because the detector
+  has no restoring force.
 - The figures of the next item come from runs of the C model and the
   back-to-back channel alone, with the reference tap at 0.8 of the cursor,
   by a harness that is not kept in the repository, so no make target
