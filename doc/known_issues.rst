@@ -270,6 +270,16 @@ Link and back-to-back testbench
   medium slave reaches the same phase from every start, with a slicer MSE
   of -28.4 dB and 34.3 to 36.4 dB of full-duplex ERLE, but the medium
   master still moves 5,300 to 5,800 words and the long loop still slips.
+  With every segment at its reset length and ``I_EN`` clear, this detector
+  holds one phase on the short and medium loops from every start tried. The
+  full-duplex ERLE is then 40.4 to 40.6 dB (master) and 43.6 to 44.6 dB
+  (slave) on the short loop and 34.2 to 37.2 dB and 33.4 to 34.3 dB on the
+  medium loop, where the DUPLEX_TRAIN slicer MSE is -31 to -33 dB and one
+  slave run of six slipped. The long loop gives about 30 dB at ``KP`` 11
+  without a common phase. The present detector with ``I_EN`` clear gives
+  37.7 to 39.9 dB on the long loop at these lengths but slips on the medium
+  loop. This detector is the most promising change found, and the
+  specification does not contain it yet.
 - With ``I_EN`` set, the integrator of the medium and long loops takes up a
   frequency that is not there, and the phase word ramps by about 3 words a
   symbol while the equalizer follows it, so the slicer MSE stays near
