@@ -279,7 +279,12 @@ Link and back-to-back testbench
   without a common phase. The present detector with ``I_EN`` clear gives
   37.7 to 39.9 dB on the long loop at these lengths but slips on the medium
   loop. This detector is the most promising change found, and the
-  specification does not contain it yet.
+  specification does not contain it yet. In DATA its two terms no longer
+  see the same postcursors, because the far end's precoder uses the
+  exported taps of the whole equalizer. In the data bring-up of ``make
+  b2b-model`` on the short loop it left 500 to 1,240 words of phase wander,
+  and one slave pair lost 498 beats at ``KP`` 11, where the present detector
+  with ``I_EN`` clear gives 72 to 297 words and no wrong beat.
 - With ``I_EN`` set, the integrator of the medium and long loops takes up a
   frequency that is not there, and the phase word ramps by about 3 words a
   symbol while the equalizer follows it, so the slicer MSE stays near
