@@ -399,6 +399,11 @@ def draw(arguments):
     files = []
     if unit_dir.is_dir() and unit_dir.name != "checkers" and unit_dir.parent == ROOT / "rtl":
         files = sorted(unit_dir.rglob("*.sv"))
+    excluded = {os.path.normpath(name) for name in arguments.exclude or []}
+    unknown = excluded - {path.relative_to(ROOT).as_posix() for path in files}
+    if unknown:
+        sys.exit(f"mutants: {' '.join(sorted(unknown))} not in rtl/{arguments.unit}")
+    files = [path for path in files if path.relative_to(ROOT).as_posix() not in excluded]
     if not files:
         sys.exit(f"mutants: no RTL files under rtl/{arguments.unit}")
     tests = read_tests([path for path in TEST_LISTS if path.exists()])
@@ -725,6 +730,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--kind", choices=["control", "data"])
     draw_parser.add_argument("--test", help="test that should catch the faults")
+    draw_parser.add_argument("--exclude", action="append",
+                             help="file of the unit whose lines are not drawn")
     run_parser = commands.add_parser("run", help="run every row against its test")
     run_parser.add_argument("--runner", required=True, help="script that runs one test")
     run_parser.add_argument("--benches", required=True,
