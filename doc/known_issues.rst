@@ -190,6 +190,11 @@ Top-level testbench
   ``IRQ_STATUS.SATURATION`` is checked only as zero. ``ADC_OVER``,
   ``ADC_UNDER`` and ``DAC_UNDER`` are checked through ``irq_o`` and reads at
   random slots, not by reads placed at their edges.
+- The decision scoreboard reports a pulse that the design gives and the
+  model does not only when the model next gives a pulse of the same kind.
+  Export events that the model never gives, as in every single-chip test,
+  are therefore missed. ``rx_export_search`` checks for such events at its
+  end, and the other tests do not.
 - The decision scoreboard does not check an FFE or DFE read that completes
   in slots 0 to 10 unless a snapshot holds the set, and the model is not
   exact for a window write between a tap's update and its read while the

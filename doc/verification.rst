@@ -423,6 +423,18 @@ Test                         What it checks                                     
                              with an FFE and a DFE read issued right after the request,
                              reads in a random slot of the held frame and reads after
                              the release, each against the model's taps.
+``rx_ffe_rounding``          All four pairs in manual DATA with ``RX_GAIN`` 4, the echo Rounding of z(n) at the half
+                             canceller frozen at zero and ``RX_FFE_REF`` 0x2FFFFF, so
+                             that the equalizer sum lies one LSB below the rounding
+                             half of z(n) whenever the reference tap's input is 1, and
+                             z(n) is 1 for that input alone. Every z(n) against the
+                             model for 1,000 symbols. Fails unless each pair has at
+                             least 20 symbols with z(n) of 1.
+``rx_export_search``         All four pairs in manual DFE_EXPORT on their own echo for  Export frame receiver in SEARCH,
+                             1,200 symbols, so the deframer searches without a far      export events and counters
+                             end. ``CNT_EXPORT_GOOD``, ``CNT_EXPORT_BAD`` and
+                             ``EXPORT_STATUS`` read every 40 frames against the model.
+                             Fails on any export event that the model did not give.
 ``pll_ref_failover``         Change to a slave chip with every pair in IDLE, where hold Reference selection on a slave chip,
                              rises in slot 1, then every pair in manual DATA. The
                              ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair

@@ -24,6 +24,7 @@ package mz_tb_pkg;
   `include "mz_tb_tests_conv.svh"
   `include "mz_tb_tests_ec.svh"
   `include "mz_tb_tests_rxd.svh"
+  `include "mz_tb_tests_rxd_edges.svh"
   `include "mz_tb_tests_ref.svh"
   `include "mz_tb_tests_seq.svh"
   `include "mz_tb_tests.svh"

@@ -31,6 +31,8 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_rx_payload_backpressure rx_payload_backpressure;
   mz_tb_rx_path_metrics rx_path_metrics;
   mz_tb_rx_snapshot_loops rx_snapshot_loops;
+  mz_tb_rx_ffe_rounding rx_ffe_rounding;
+  mz_tb_rx_export_search rx_export_search;
 
   case (name)
     "tx_pam_all": begin
@@ -166,6 +168,14 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "rx_snapshot_loops": begin
       rx_snapshot_loops = new(env);
       return rx_snapshot_loops;
+    end
+    "rx_ffe_rounding": begin
+      rx_ffe_rounding = new(env);
+      return rx_ffe_rounding;
+    end
+    "rx_export_search": begin
+      rx_export_search = new(env);
+      return rx_export_search;
     end
     default: return null;
   endcase
