@@ -3,16 +3,16 @@ module mz_monitor_miter
   import mz_pkg::*;
   import mz_ctl_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   in_reset_i,
-    input rx_residual_t           residual_i,
-    input tcs_err_t               err_i,
-    input logic                   growth_valid_i,
-    input logic [PM_GROWTH_W-1:0] growth_i,
-    input logic                   rx_data_i,
-    input logic [MON_SHIFT_W-1:0] mon_shift_i,
-    input logic [MON_SHIFT_W-1:0] ed_shift_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           in_reset_i,
+    input rx_residual_t                   residual_i,
+    input tcs_err_t                       err_i,
+    input logic                           growth_valid_i,
+    input logic         [PM_GROWTH_W-1:0] growth_i,
+    input logic                           rx_data_i,
+    input logic         [MON_SHIFT_W-1:0] mon_shift_i,
+    input logic         [MON_SHIFT_W-1:0] ed_shift_i
 );
 
   // Run one frame timer for both copies
