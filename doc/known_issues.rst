@@ -14,9 +14,6 @@ Item                            Reason and present behaviour
 Layout (``make pnr``)           Not built. Only synthesis has been run.
 Cover points                    The test plan's cover points are not yet written as
                                 covergroups, and ``make coverage`` is not part of CI.
-Eight of the thirty mutant rows Not drawn. They belong to the decision unit, the rest of
-                                the receive unit and the control unit, whose top-level
-                                tests have only now started to pass.
 =============================== ========================================================
 
 Tests that fail
@@ -131,6 +128,11 @@ traffic back to back                                      one DATA index, every 
                                                           passes, but in ``b2b_uc4`` the other
                                                           pairs leave DATA while one pair
                                                           changes.
+Every mutant killed or proved   28 of 30 rows             The proofs of m013 and m017 reached
+                                (``make mutants``)        the runner's 900 s limit on a
+                                                          machine loaded by other jobs, and a
+                                                          proof that does not finish counts
+                                                          as failed.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it

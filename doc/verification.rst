@@ -1056,39 +1056,118 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the RTL under ``build/mutants`` and runs the row's test against the copy.
-These are deliberate test bugs, never applied to the product. The rows were
-drawn with ``shuf`` from the RTL of each unit whose tests pass, half of them
-in control logic, and the table only grows. A row is killed when its test
-fails, including by the cycle watchdog. A build error or a wall-clock
-time-out is not a kill.
+These are deliberate test bugs, never applied to the product. A row is killed
+when its test fails, including by the cycle watchdog. A build error or a
+wall-clock time-out is not a kill.
+
+The 30 rows were drawn with ``shuf`` by ``mz_mutants.py draw`` from the RTL
+of each unit whose tests pass, and the script picks each fault from its fixed
+list of operators. Half of the rows are in control logic. The table only
+grows, and a row leaves it only if it does not build or its line is gone. The
+last eight rows (m023 to m030) were drawn with seed 30 once the decision,
+receive and control units passed their top-level tests, as follows:
+
+============ ================================================ ==================
+Unit         Draw                                             Rows
+============ ================================================ ==================
+Decision     ``--unit tcs --count 2``, control and data       m023 to m026
+Receive      ``--unit rx --count 1``, control and data,       m027, m028
+             ``--exclude rtl/rx/mz_rx_front.sv``
+Control      ``--unit ctl --count 1``, control and data       m029, m030
+============ ================================================ ==================
+
+The receiver front end is left out because m021 and m022 already sample it.
+A draw gives all its rows one test, so the test of each of these rows was
+chosen from its line before the table was committed, as a passing top-level
+test that reaches the line.
 
 A mutant that survives its test either gets a test that kills it or is proved
-equivalent. Three rows first named a test that could not reach their line
-and now name the one that kills them: m004 (training sequence,
-``tx_training_export``), m007 (DAC discard count, ``dac_underflow_align``) and
-m020 (reciprocal rounding, ``ec_erle_short``, where g is compared with the
-model every frame). Rows proved equivalent are listed in
-``dv/mutants/equivalent.tsv`` with their proofs in ``dv/mutants/proofs``, and
-``make mutant-proofs`` runs these proofs alone. Each proof is a SymbiYosys
-miter of the unchanged unit and a renamed copy with the row applied, driven
-by one frame timer and identical inputs. The RAM is a free read word shared
-by both copies, and the miter asserts that both copies drive the same RAM
-ports. Where a mutated register feeds only a field of a unit-to-unit
-interface, the block that reads that field is placed in the miter and its
-outputs are compared, so no comparison is masked. The runner counts a listed
-row as passed only when its proof ends with PASS. At most two rows may be
-waived in ``dv/mutants/waivers.tsv``, each with a reason. No row is waived.
-m022, which changes a lint tie-off that drives no logic, is proved
-equivalent with the receiver front end's miter.
+equivalent. Five rows first named a test that could not reach their line or
+missed the fault, and now name the test that kills them:
+
+====== ====================================== ================================
+Row    Fault                                  Test that kills it
+====== ====================================== ================================
+m004   Training sequence tap                  ``tx_training_export``
+m007   DAC discard count                      ``dac_underflow_align``
+m020   Reciprocal rounding                    ``ec_erle_short``, which compares
+                                              g with the model every frame
+m025   Deframer frame end set in every state  ``rx_export_search``
+m028   Rounding half of z(n) one LSB high     ``rx_ffe_rounding``
+====== ====================================== ================================
+
+m025 survived ``rx_decision_echo`` and ``tx_training_export``. The first never
+enters DFE_EXPORT. In the second the mutated deframer gives a bad-frame event
+for every bit it takes, but the decision scoreboard reports extra pulses only
+when the model gives one of the same kind (see the known issues).
+``rx_export_search`` reads ``CNT_EXPORT_BAD`` against the model and fails on
+any export event left unmatched. m028 changes z(n) only when the equalizer sum
+lies exactly one LSB below the rounding half, which random residuals reach
+about once in 2^21 sums. ``rx_ffe_rounding`` builds that sum on purpose.
+
+Rows proved equivalent are listed in ``dv/mutants/equivalent.tsv`` with their
+proofs in ``dv/mutants/proofs``, and ``make mutant-proofs`` runs these proofs
+alone. Each proof is a SymbiYosys miter of the unchanged unit and a renamed
+copy with the row applied, given identical inputs and, where the unit takes
+the frame, one frame timer. The RAM is a free read word shared by both
+copies, and the miter asserts that both copies drive the same RAM ports.
+Where a mutated register feeds only a field of a unit-to-unit interface, the
+block that reads that field is placed in the miter and its outputs are
+compared, so no comparison is masked. The runner counts a listed row as
+passed only when its proof ends with PASS. At most two rows may be waived in
+``dv/mutants/waivers.tsv``, each with a reason. No row is waived.
+
+========== ============================ =========================================
+Miter      Rows                         Compared
+========== ============================ =========================================
+Echo       m013, m017                   Every output, and the register block that
+canceller                               loads the update count
+Receiver   m021, m022                   The residual port but its residual field,
+front end                               and the step control that reads that field
+Traceback  m024                         Every output
+Monitor    m029                         Every monitor
+========== ============================ =========================================
+
+m022 changes a lint tie-off that drives no logic. m024 lets the traceback
+state step while the traceback is idle, and every start loads it again. m029
+resets dg to -1 in place of 0, whose square is 1 and falls below the Q2.30
+scaling.
 
 A miter that cannot fail would prove every row. ``make mutant-proofs``
 therefore also applies each fault of ``dv/mutants/planted.tsv``, which changes
 the function, to the unit of one miter, and counts it only when the proof
-ends with a counterexample. The receiver front end's miter (m021, m022)
-refutes the echo estimate added in place of subtracted. Its counterexample
-at step 49 shows the step control's outputs apart while the compared port
-fields agree, so the comparison through the step control is live. Run by
-hand with the same script, abc pdr took 502 s of wall-clock time and 193 s
-of processor time on a loaded machine. Under a heavier load the runner
-stopped the same check at its 900 s limit and counted it as failed. The echo canceller's miter failed the same check when it was run
-by hand, but that planted fault is not recorded.
+ends with a counterexample:
+
+=================== ============================================ ================
+Miter               Planted fault                                Counterexample
+=================== ============================================ ================
+Receiver front end  Echo estimate added in place of subtracted   Step 49
+Traceback           Code bit taken from state bit 0              Step 127
+Monitor             Energy-detect power taken from dg            Step 45
+=================== ============================================ ================
+
+The receiver front end's counterexample shows the step control's outputs
+apart while the compared port fields agree, so the comparison through the
+step control is live. Run by hand with the same script, that check took
+502 s of wall-clock time and 193 s of processor time on a loaded machine.
+Under a heavier load the runner stopped it at its 900 s limit and counted it
+as failed. The traceback and monitor checks took 279 s and 309 s of
+wall-clock time, run by hand side by side. The echo canceller's miter failed
+the same check when it was run by hand, but that planted fault is not
+recorded.
+
+One run of ``make mutants JOBS=2`` over all 30 rows gave the results below,
+which the runner reports as 28 passed and 2 failed.
+
+================================================ ===========================
+Result                                           Rows
+================================================ ===========================
+Killed by the row's test                         24
+Proved equivalent                                4 (m021, m022, m024, m029)
+Proof stopped at the 900 s limit, counted failed 2 (m013, m017)
+Survived or waived                               0
+================================================ ===========================
+
+The two proofs of the echo canceller's miter ran while the machine's load
+average stood at about 36 from other jobs, and each reached the runner's
+limit.

@@ -132,7 +132,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder | not measured (the link does not yet carry data back to back) | within 0.5 dB, equal | `make test` (`b2b_data_*`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 163 passed, 0 failed, 19 runs of 16 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, receive schedule) | 6 proved, unbounded | all proved | `make formal` |
-| Mutants (22 of 30 rows drawn so far) | 18 killed, 4 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutants (30 rows) | 24 killed, 4 proved equivalent, 2 proofs stopped at the 900 s limit and counted as failed, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, before the receive units and sequencer joined | 97.8 % line, 98.5 % branch (points as Verilator counts them) | 90 % | `make coverage` |
 | Cells, area, SRAM macros (full design) | 1,124,322 cells, 21.16 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 111,599 cells, 2.83 mm2, 27 macros | | `make synth` |
