@@ -132,7 +132,9 @@ Every mutant killed or proved   28 of 30 rows             The proofs of m013 and
                                 (``make mutants``)        the runner's 900 s limit on a
                                                           machine loaded by other jobs, and a
                                                           proof that does not finish counts
-                                                          as failed.
+                                                          as failed. Run by hand without the
+                                                          limit, both ended with PASS after
+                                                          about 670 s.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it

@@ -1170,4 +1170,7 @@ Survived or waived                               0
 
 The two proofs of the echo canceller's miter ran while the machine's load
 average stood at about 36 from other jobs, and each reached the runner's
-limit.
+limit. Run by hand right after with the same proof scripts and mutated
+copies, side by side and without the limit, both ended with PASS after 671 s
+and 667 s of wall-clock time (478 s and 472 s of processor time). The table
+keeps the figures of the ``make mutants`` run.
