@@ -1104,7 +1104,7 @@ chosen from its line before the table was committed, as a passing top-level
 test that reaches the line.
 
 A mutant that survives its test either gets a test that kills it or is proved
-equivalent. Five rows first named a test that could not reach their line or
+equivalent. Six rows first named a test that could not reach their line or
 missed the fault, and now name the test that kills them:
 
 ====== ====================================== ================================
@@ -1114,6 +1114,7 @@ m004   Training sequence tap                  ``tx_training_export``
 m007   DAC discard count                      ``dac_underflow_align``
 m020   Reciprocal rounding                    ``ec_erle_short``, which compares
                                               g with the model every frame
+m023   Feedback sum valid held low            ``rx_snapshot_loops``
 m025   Deframer frame end set in every state  ``rx_export_search``
 m028   Rounding half of z(n) one LSB high     ``rx_ffe_rounding``
 ====== ====================================== ================================
@@ -1126,6 +1127,10 @@ when the model gives one of the same kind (see the known issues).
 any export event left unmatched. m028 changes z(n) only when the equalizer sum
 lies exactly one LSB below the rounding half, which random residuals reach
 about once in 2^21 sums. ``rx_ffe_rounding`` builds that sum on purpose.
+``rx_decision_echo`` killed m023 until the feedback equalizer came to hold its
+update until the equalizer has started. That test never starts the
+equalizer, so its feedback taps stay at zero and the sum's valid flag no
+longer shows. ``rx_snapshot_loops`` starts the equalizer in FAR_TRAIN.
 
 Rows proved equivalent are listed in ``dv/mutants/equivalent.tsv`` with their
 proofs in ``dv/mutants/proofs``, and ``make mutant-proofs`` runs these proofs
@@ -1178,8 +1183,9 @@ wall-clock time, run by hand side by side. The echo canceller's miter failed
 the same check when it was run by hand, but that planted fault is not
 recorded.
 
-One run of ``make mutants JOBS=2`` over all 30 rows gave the results below,
-which the runner reports as 28 passed and 2 failed.
+One run of ``make mutants JOBS=2`` over all 30 rows, on the RTL before the
+monitors' pipelined power update and the feedback equalizer's hold were
+merged, gave the results below. The runner reports 28 passed and 2 failed.
 
 ================================================ ===========================
 Result                                           Rows
@@ -1196,3 +1202,9 @@ limit. Run by hand right after with the same proof scripts and mutated
 copies, side by side and without the limit, both ended with PASS after 671 s
 and 667 s of wall-clock time (478 s and 472 s of processor time). The table
 keeps the figures of the ``make mutants`` run.
+
+After that merge the rows m023 to m030 were run again by hand with the
+runner's own functions. m023 survived ``rx_decision_echo`` and is killed by
+``rx_snapshot_loops``, the other five test rows are killed by their tests,
+and the proofs of m024 and m029 end with PASS. Rows m001 to m022 were not
+run again after the merge.
