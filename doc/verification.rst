@@ -1206,5 +1206,6 @@ keeps the figures of the ``make mutants`` run.
 After that merge the rows m023 to m030 were run again by hand with the
 runner's own functions. m023 survived ``rx_decision_echo`` and is killed by
 ``rx_snapshot_loops``, the other five test rows are killed by their tests,
-and the proofs of m024 and m029 end with PASS. Rows m001 to m022 were not
-run again after the merge.
+and the proofs of m024 and m029 end with PASS. The monitor's planted fault
+is still refuted at step 45. Rows m001 to m022 were not run again after the
+merge.
