@@ -14,9 +14,6 @@ Item                            Reason and present behaviour
 Layout (``make pnr``)           Not built. Only synthesis has been run.
 Cover points                    The test plan's cover points are not yet written as
                                 covergroups, and ``make coverage`` is not part of CI.
-Eight of the thirty mutant rows Not drawn. They belong to the decision unit, the rest of
-                                the receive unit and the control unit, whose top-level
-                                tests have only now started to pass.
 =============================== ========================================================
 
 Tests that fail
@@ -204,6 +201,13 @@ Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written
                                                           at 128-PAM but carries no data,
                                                           and leaves DATA after about 1,500
                                                           symbols.
+Every mutant killed or proved   28 of 30 rows             The proofs of m013 and m017 reached
+                                (``make mutants``)        the runner's 900 s limit on a
+                                                          machine loaded by other jobs, and a
+                                                          proof that does not finish counts
+                                                          as failed. Run by hand without the
+                                                          limit, both ended with PASS after
+                                                          about 670 s.
 Line and branch coverage in CI  97.8 % line and 98.5 %    Measured by ``make coverage`` before
                                 branch                    the equalizer, decision unit and
                                                           sequencer joined the design, so it
@@ -387,6 +391,11 @@ Top-level testbench
   ``IRQ_STATUS.SATURATION`` is checked only as zero. ``ADC_OVER``,
   ``ADC_UNDER`` and ``DAC_UNDER`` are checked through ``irq_o`` and reads at
   random slots, not by reads placed at their edges.
+- The decision scoreboard reports a pulse that the design gives and the
+  model does not only when the model next gives a pulse of the same kind.
+  Export events that the model never gives, as in every single-chip test,
+  are therefore missed. ``rx_export_search`` checks for such events at its
+  end, and the other tests do not.
 - The decision scoreboard does not check an FFE or DFE read that completes
   in slots 0 to 10 unless a snapshot holds the set, and the model is not
   exact for a window write between a tap's update and its read while the
