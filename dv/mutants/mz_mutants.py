@@ -20,7 +20,9 @@ EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 PLANTED = ROOT / "dv" / "mutants" / "planted.tsv"
 PLANTED_COLUMNS = ["id", "proof", "file", "old", "new", "reason"]
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
-PROOF_TIMEOUT = 900
+# The echo canceller's miters need about 670 s of wall-clock time on a loaded
+# machine, so they get twice that before a proof counts as failed
+PROOF_TIMEOUT = 1800
 TEST_LISTS = [ROOT / "dv" / "tests" / "tests.list"] + sorted(ROOT.glob("dv/unit/*/tests.list"))
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test"]
