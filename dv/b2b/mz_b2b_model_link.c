@@ -73,6 +73,10 @@ enum {
 #define PAYLOAD_SETTLE 100
 #define MSE_TOLERANCE_DB 0.5
 #define WANDER_LIMIT 4096
+#define CURSOR_SPAN 1000
+#define LEVEL_HISTORY 128
+#define LAG_MIN 16
+#define LAG_MAX 64
 
 static const int gear_mu[GEARS] = {43690, 21845, 10923, 2731};
 static const int gear_length = 1536;
@@ -98,6 +102,13 @@ typedef struct {
   long long phase_low;
   long long phase_high;
   int last_word;
+  int levels[LEVEL_HISTORY];
+  long level_count;
+  double train_ya;
+  double train_aa;
+  double train_ee;
+  long train_count;
+  double true_mse[LAG_MAX + 1];
 } link_end;
 
 static chip_state chips[CHIPS];
@@ -199,7 +210,8 @@ static int payload_errors(const link_end *end, const link_end *far, int *compare
 static void usage(const char *program) {
   fprintf(stderr,
           "usage: %s [-loop short|medium|long] [-seed N] [-bits 3..6] [-data N]\n"
-          "          [-share S] [-seg5 N] [-offset U] [-ideal-echo] [-no-next]\n",
+          "          [-share S] [-seg5 N] [-offset U] [-ffe-mu 2..24] [-dfe-mu 6..20]\n"
+          "          [-ffe-mu-data 2..24] [-ideal-echo] [-no-next]\n",
           program);
   exit(2);
 }
@@ -218,7 +230,9 @@ int main(int argc, char **argv) {
   long starts[6];
   long last;
   int gain;
-  int ffe_mu;
+  int ffe_mu = 0;
+  int dfe_mu = DFE_MU;
+  int ffe_mu_data = 0;
   int reference;
   double peak;
   int failures = 0;
@@ -232,11 +246,16 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-share") && i + 1 < argc) share = atof(argv[++i]);
     else if (!strcmp(argv[i], "-seg5") && i + 1 < argc) segment5 = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-offset") && i + 1 < argc) fixed_offset = atoll(argv[++i]);
+    else if (!strcmp(argv[i], "-ffe-mu") && i + 1 < argc) ffe_mu = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "-dfe-mu") && i + 1 < argc) dfe_mu = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "-ffe-mu-data") && i + 1 < argc) ffe_mu_data = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-ideal-echo")) ideal_echo = 1;
     else if (!strcmp(argv[i], "-no-next")) with_next = 0;
     else usage(argv[0]);
   }
   if (bits < 3 || bits > 6 || data_symbols < 1 || segment5 < 2 * GUARD ||
+      (ffe_mu != 0 && (ffe_mu < 2 || ffe_mu > 24)) || dfe_mu < 6 || dfe_mu > 20 ||
+      (ffe_mu_data != 0 && (ffe_mu_data < 2 || ffe_mu_data > 24)) ||
       fixed_offset >= UNITS_PER_SYMBOL / 2) {
     usage(argv[0]);
   }
@@ -248,7 +267,8 @@ int main(int argc, char **argv) {
     return 1;
   }
   gain = strcmp(loop, "long") == 0 ? 2 * (int)GAIN_ONE : (int)GAIN_ONE;
-  ffe_mu = strcmp(loop, "short") == 0 ? 6 : 2;
+  if (ffe_mu == 0) ffe_mu = strcmp(loop, "short") == 0 ? 6 : 2;
+  if (ffe_mu_data == 0) ffe_mu_data = ffe_mu;
   peak = mz_b2b_table_symbol_peak(TABLE_CHANNEL) / TABLE_ONE;
   reference = (int)(share / (gain / GAIN_ONE * peak) * FFE_ONE);
   if (reference > FFE_MAX) reference = FFE_MAX;
@@ -276,7 +296,7 @@ int main(int argc, char **argv) {
       for (int i = 0; i < GEAR_LENGTHS; i++) mz_model_ec_set_gear_len(m, i, gear_length);
       mz_model_ec_set_freeze(m, ideal_echo);
       mz_model_rxd_set_ffe(m, REFERENCE_TAP, reference, ffe_mu);
-      mz_model_rxd_set_dfe(m, DFE_MU);
+      mz_model_rxd_set_dfe(m, dfe_mu);
       mz_model_float_reset(m);
       mz_model_float_config(m);
       memset(&ends[c][p], 0, sizeof ends[c][p]);
@@ -327,6 +347,7 @@ int main(int argc, char **argv) {
         mz_model_tx_symbol(m, previous[c], bits, 0, 1, beat, 0, &end->x, &dac[0], &dac[1],
                            &dac[2], &dac[3], &tx_data);
         end->on = mz_model_tx_kind(m) != 0;
+        end->levels[end->level_count++ % LEVEL_HISTORY] = mz_model_tx_level(m);
         if (tx_data && end->tx_count < MAX_BEATS) end->tx_beats[end->tx_count++] = beat;
         for (int i = 0; i < 4; i++) {
           mz_b2b_dac(c, p, (long long)CYCLES_PER_SYMBOL * n + DAC_PERIOD * i + DAC_START, dac[i]);
@@ -345,6 +366,15 @@ int main(int argc, char **argv) {
           }
           mz_model_pre_load(model_pair(c, p));
         }
+      }
+    }
+
+    /* Set the equalizer's step for DATA */
+    if (n == starts[5] && ffe_mu_data != ffe_mu) {
+      printf("symbol %ld: equalizer step shift %d\n", n, ffe_mu_data);
+      for (int m = 0; m < CHIPS * PAIRS; m++) {
+        mz_model_rxd_set_ffe(m, REFERENCE_TAP, reference, ffe_mu_data);
+        mz_model_float_config(m);
       }
     }
     if (n == starts[5] + SETTLE) {
@@ -392,9 +422,25 @@ int main(int argc, char **argv) {
           end->rx_beats[end->rx_count++] = beat;
         }
 
+        /* Measure the cursor at the end of DUPLEX_TRAIN */
+        if (n >= starts[4] - CURSOR_SPAN && n < starts[4]) {
+          end->train_ya += (double)y * a;
+          end->train_aa += (double)a * a;
+          end->train_ee += (e / SLICER_ONE) * (e / SLICER_ONE);
+          end->train_count++;
+        }
+
         /* Measure the data run */
         if (n >= starts[5] + SETTLE && rx_data) {
+          const link_end *far = &ends[1 - c][p];
           int move = (int16_t)(end->theta_word - end->last_word);
+
+          for (int lag = LAG_MIN; lag <= LAG_MAX; lag++) {
+            double level = far->levels[(far->level_count - 1 - lag) % LEVEL_HISTORY] / 2048.0;
+            double error = y / SLICER_ONE - level;
+            error -= 2.0 * floor((error + 1.0) / 2.0);
+            end->true_mse[lag] += error * error;
+          }
           end->mse_fixed += (e / SLICER_ONE) * (e / SLICER_ONE);
           end->mse_count++;
           end->phase += move;
@@ -421,6 +467,16 @@ int main(int argc, char **argv) {
                    fabs(fixed - floating) <= MSE_TOLERANCE_DB;
       int beats_ok = errors == 0 && compared > 0;
       int wander_ok = wander <= WANDER_LIMIT;
+      int lag = LAG_MIN;
+
+      for (int k = LAG_MIN; k <= LAG_MAX; k++) {
+        if (end->true_mse[k] < end->true_mse[lag]) lag = k;
+      }
+      printf("%s pair %d: cursor %.4f and slicer MSE %.2f dB over the last %ld training "
+             "symbols, DATA error against the far end's levels %.2f dB at lag %d\n",
+             c ? "slave" : "master", p, end->train_ya / end->train_aa,
+             db(end->train_ee / end->train_count), end->train_count,
+             db(end->mse_count ? end->true_mse[lag] / end->mse_count : 0.0), lag);
 
       printf("%s pair %d: DATA slicer MSE %.2f dB, float model %.2f dB, over %ld symbols%s\n",
              c ? "slave" : "master", p, fixed, floating, end->mse_count,
