@@ -167,7 +167,11 @@ Data-mode acceptance            Not measured              Slicer MSE within 0.5 
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not
-                                                          reach data at 128-PAM.
+                                                          carry data at 128-PAM. The model's
+                                                          DATA error on the short loop is
+                                                          -27.7 to -35.0 dB, where the code
+                                                          needs -45.3 dB (see Data mode at 4
+                                                          to 6 bits).
 Use case 4, changes under       Not met                   ``b2b_l2_rate`` (a rate change at
 traffic back to back                                      one DATA index, every beat compared)
                                                           passes, but in ``b2b_uc4`` the other
@@ -209,10 +213,10 @@ Link and back-to-back testbench
   offset is 6,000 to 7,000 units of T/196608 locks about half a symbol
   late and carries no data (``make b2b-model`` with ``-offset 6000`` on the
   model before the hold). With the hold it carries data.
-- The cursor of y(n) reaches about 0.98 by the end of the shortened
-  training, which is enough at 3 bits only. The specification gives no
-  bound on the cursor at the export, and the MSE check at the end of
-  DUPLEX_TRAIN is the only gate before DATA.
+- The cursor of y(n) reaches 0.976 by the end of the shortened training,
+  which is enough at 3 bits only (see Data mode at 4 to 6 bits). The
+  specification gives no bound on the cursor at the export, and the MSE
+  check at the end of DUPLEX_TRAIN is the only gate before DATA.
 - The startup tests set ``SEQ_ERLE_MIN`` to 1 and ``SEQ_MSE_MAX`` to
   -12 dB, because the monitors give only 6.5 to 6.8 dB of ERLE after the
   shortened final echo training on the short loop. These checks are not
@@ -271,6 +275,93 @@ Link and back-to-back testbench
 - A back-to-back startup takes about 3 minutes of one core. The
   back-to-back tests therefore run once, from a random start state, and
   not a second time as listed.
+
+Data mode at 4 to 6 bits
+
+The short loop does not carry data at 5 or 6 bits per symbol in the model,
+and at 4 bits only on the master's pairs. ``make b2b-model`` with
+``-bits 3`` to ``-bits 6`` (seed 1) gives the figures below. The DATA error
+is y(n) against the far end's level a(n) at the best lag, taken modulo 2, so
+it stays meaningful when the slicer's decisions are wrong. The slicer MSE is
+within 0.25 dB of the float chain in every run, but at 5 and 6 bits it is
+the variance of an error spread evenly over the decision interval (-41 and
+-47 dB) and says nothing about the link.
+
+The trellis code needs the DATA error given in the second column. It is the
+error at which an event at the code's free distance (11 times the squared
+level spacing 2h) has a probability of 10^-6. At that error the tentative
+decision, which the equalizer, the echo canceller and the timing loop
+follow in DATA, is wrong for about 15 % of the symbols.
+
+===== ========== ============================= =============================
+Bits  Needed     Steps of the plan (6 and 8)   Steps 2 and 6
+===== ========== ============================= =============================
+3     -27.2 dB   -36.1 to -36.3 dB master,     -39.5 to -39.6 dB master,
+                 -28.0 to -30.0 dB slave,      -36.3 to -37.7 dB slave,
+                 no beat wrong                 no beat wrong
+4     -33.2 dB   -35.4 to -35.9 dB master,     -38.5 to -40.8 dB master,
+                 -24.5 to -28.7 dB slave,      -35.1 to -37.3 dB slave,
+                 1,714 and 2,630 beats wrong   93 and 42 beats wrong on the
+                 on the slave                  slave
+5     -39.2 dB   -25.6 to -33.9 dB,            -29.0 to -36.3 dB,
+                 1,734 to 2,958 wrong          527 to 2,227 wrong
+6     -45.3 dB   -27.7 to -35.0 dB,            -34.5 to -38.0 dB,
+                 2,590 to 3,115 wrong          1,777 to 2,537 wrong
+===== ========== ============================= =============================
+
+The steps are ``RX_FFE_CTRL.MU_SHIFT`` and ``RX_DFE_CTRL.MU_SHIFT``
+(``-ffe-mu`` and ``-dfe-mu``), and every run compares 3,352 beats on each
+of four ends. Four limits stack up:
+
+- At the plan's steps the cursor at the export is 0.976, which alone leaves
+  an error of (g - 1)^2 / 3, or -37 dB, in DATA. Steps 2 and 6 bring it to
+  0.999, but they are not taken into the plan: at 3 bits they lose data on
+  slave pair 0 of seed 3 (2,524 beats wrong, training MSE -20 dB) and slave
+  pair 1 of seed 4 (16 beats wrong), where the plan's steps carry data on
+  every end of seeds 1 to 8. Shift 3 or 4 fails one to three of these seeds
+  as well, and raising the equalizer step to 2 at the start of DUPLEX_TRAIN
+  fails seven of the eight seeds. ``b2b_data_short`` with steps 2 and 6
+  passed on seed 1, with the design equal to the model in every compared
+  value and a slicer MSE of -35.2 to -38.4 dB on the eight pairs.
+- The slave's pairs lose most, because the timing loop moves their sampling
+  phase in FAR_TRAIN after their echo training (see the timing loop item).
+  With the echo left out (``-ideal-echo``) their training MSE reaches the
+  master's.
+- With the cursor at 1, the master's DATA error at 3 bits stays at -39.8 to
+  -41.9 dB, after 12,000 DUPLEX_TRAIN symbols with the echo left out and no
+  NEXT as well as after 30,000 with both, and a lower equalizer step in DATA
+  (``-ffe-mu-data``) changes it by 0.3 dB at most. The precoder's taps are
+  the limit. A least-squares fit of a fixed 32-tap T/2 equalizer to the
+  model's own DATA samples of master pair 0 (steps 2 and 6, DUPLEX_TRAIN of
+  12,000 symbols) reaches -40.9 dB with the precoder's taps as exported and
+  -51.1 dB with 64 feedback taps left free. The symbol response of the short
+  loop through the test shaper keeps -33.7 dB of the cursor's energy beyond
+  postcursor 64, the tail of the line transformers' high-pass filters, which
+  the equalizer must flatten within its 16 symbols. The LMS finds that
+  solution only slowly.
+- At 5 and 6 bits the tentative decisions go wrong often enough that the
+  equalizer, the echo canceller and the timing loop walk away in DATA. With
+  steps 2 and 6, the equalizer frozen in DATA and the echo left out, 5 bits
+  still loses 324 to 1,891 beats per end.
+
+The test loops themselves leave room for 128-PAM. The same least-squares
+fit, with the feedback taps free, reaches -51.1 dB on the model's samples,
+which hold the residual echo, NEXT from one sibling pair, the noise and the
+ADC rounding. A minimum-MSE fit from the tables alone, with NEXT from three
+sibling pairs, the noise and the rounding, gives -50.1 to -50.2 dB at five
+sampling phases across half a symbol. The fits were made with NumPy, on
+samples written by a modified copy of the model link, by a script that is
+not kept in the repository, so no make target reproduces them.
+
+Use case 1 can therefore not pass on the short loop with the receiver as
+specified. A cursor gain step before DFE_EXPORT (every equalizer and
+feedback tap and ``RX_FFE_REF`` divided by the measured cursor) lowered the
+master's DATA error by 1.5 to 3.4 dB in a trial on a modified copy of the
+model link, but the specification gives no cursor measurement, and the error
+stays well short of -45 dB. 128-PAM also needs a precoder whose taps are
+right to about -50 dB and data-mode updates that do not follow wrong
+tentative decisions. Both are changes to the receiver specification that are
+not yet made.
 
 Top-level testbench
 

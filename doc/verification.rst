@@ -673,11 +673,17 @@ NEXT comes only from the sibling pair that the model holds, not from three.
 For every end it prints and checks the data-mode slicer MSE against the
 model's floating-point chain (within 0.5 dB), the decoded beats against the
 far end's payload (none wrong) and the phase wander (4,096 peak to peak).
-``B2B_MODEL_LOOP`` selects the loop, and ``B2B_MODEL_ARGS`` passes
-``-seed``, ``-bits``, ``-share`` (the reference tap as a share of the unit
-cursor), ``-seg5``, ``-data``, ``-offset`` (one sampling offset tau_p for
-every pair, in units of T/196608), ``-ideal-echo`` (echo left out of the
-ADC sample and the canceller frozen) and ``-no-next``.
+It also prints the cursor of y(n) and the slicer MSE over the last 1,000
+DUPLEX_TRAIN symbols, and the DATA error of y(n) against the far end's
+levels at the best lag, modulo 2, which stays meaningful when the slicer's
+decisions are wrong. ``B2B_MODEL_LOOP`` selects the loop, and
+``B2B_MODEL_ARGS`` passes ``-seed``, ``-bits``, ``-share`` (the reference
+tap as a share of the unit cursor), ``-seg5``, ``-data``, ``-offset`` (one
+sampling offset tau_p for every pair, in units of T/196608), ``-ffe-mu``
+and ``-dfe-mu`` (``RX_FFE_CTRL.MU_SHIFT`` and ``RX_DFE_CTRL.MU_SHIFT``),
+``-ffe-mu-data`` (the equalizer's shift from the first DATA symbol on),
+``-ideal-echo`` (echo left out of the ADC sample and the canceller frozen)
+and ``-no-next``.
 
 Sequencer bring-up
 ~~~~~~~~~~~~~~~~~~
