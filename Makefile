@@ -165,18 +165,18 @@ B2B_MODEL_LOOP ?= short
 B2B_MODEL_ARGS ?=
 b2b-model:
 	@mkdir -p $(BUILD)/b2b-model
-	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model \
-	  -o $(BUILD)/b2b-model/mz_b2b_model_link dv/b2b/mz_b2b_model_link.c dv/model/mz_model.c \
-	  dv/b2b/mz_b2b_channel.c -lm
+	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model -Idv/b2b \
+	  -o $(BUILD)/b2b-model/mz_b2b_model_link dv/b2b/mz_b2b_model_link.c dv/b2b/mz_b2b_harness.c \
+	  dv/model/mz_model.c dv/b2b/mz_b2b_channel.c -lm
 	@$(BUILD)/b2b-model/mz_b2b_model_link -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
 	  | tee $(BUILD)/b2b-model/$(B2B_MODEL_LOOP).txt
 
 # Full-duplex training of b2b_duplex_* on the C model alone, with the ERLE of both ends
 b2b-duplex-model:
 	@mkdir -p $(BUILD)/b2b-model
-	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model \
-	  -o $(BUILD)/b2b-model/mz_b2b_model_duplex dv/b2b/mz_b2b_model_duplex.c dv/model/mz_model.c \
-	  dv/b2b/mz_b2b_channel.c -lm
+	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model -Idv/b2b \
+	  -o $(BUILD)/b2b-model/mz_b2b_model_duplex dv/b2b/mz_b2b_model_duplex.c dv/b2b/mz_b2b_harness.c \
+	  dv/model/mz_model.c dv/b2b/mz_b2b_channel.c -lm
 	@$(BUILD)/b2b-model/mz_b2b_model_duplex -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
 	  | tee $(BUILD)/b2b-model/duplex_$(B2B_MODEL_LOOP).txt
 

@@ -5,25 +5,12 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "mz_b2b_harness.h"
 #include "mz_model.h"
 
-int mz_b2b_table_load(int id, const char *path);
-int mz_b2b_table_symbol_peak(int id);
-void mz_b2b_shaper_tap(int j, int value);
-void mz_b2b_channel_reset(void);
-int mz_b2b_channel_errors(void);
-void mz_b2b_dac(int chip, int pair, long long nominal_cycle, int value);
-void mz_b2b_adc(int chip, int pair, long long nominal_cycle, long long offset,
-                int with_next, long long *echo, long long *far, long long *next);
-
-enum { ST_IDLE, ST_SILENCE, ST_ECHO_TRAIN, ST_FAR_TRAIN, ST_DUPLEX_TRAIN };
-
 #define CHIPS 2
-#define SHAPER_TAPS 96
 #define GEARS 4
 #define GEAR_LENGTHS 3
-#define TABLE_ECHO 0
-#define TABLE_CHANNEL 1
 #define CYCLES_PER_SYMBOL 48
 #define DAC_PERIOD 12
 #define ADC_PERIOD 24
@@ -79,59 +66,9 @@ typedef struct {
 } link_end;
 
 static link_end ends[CHIPS];
-static uint64_t random_state;
 
 static const char *const state_names[] = {"IDLE", "SILENCE", "ECHO_TRAIN", "FAR_TRAIN",
                                           "DUPLEX_TRAIN"};
-
-/* Draw from xorshift64* and the Box-Muller transform */
-static double uniform(void) {
-  random_state ^= random_state >> 12;
-  random_state ^= random_state << 25;
-  random_state ^= random_state >> 27;
-  return ((random_state * 2685821657736338717ULL) >> 11) * (1.0 / 9007199254740992.0);
-}
-
-static double gaussian(void) {
-  double u1 = uniform();
-  double u2 = uniform();
-  if (u1 <= 0.0) u1 = 1e-300;
-  return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
-}
-
-static double db(double ratio) { return ratio > 0.0 ? 10.0 * log10(ratio) : -999.0; }
-
-static int load_tables(const char *loop, int *shaper) {
-  char path[512];
-  char line[128];
-  FILE *file;
-  int count = 0;
-
-  snprintf(path, sizeof path, "dv/tests/cases/b2b/%s/echo.mem", loop);
-  mz_b2b_table_load(TABLE_ECHO, path);
-  snprintf(path, sizeof path, "dv/tests/cases/b2b/%s/channel.mem", loop);
-  mz_b2b_table_load(TABLE_CHANNEL, path);
-
-  file = fopen("dv/tests/cases/shaper_kaiser.mem", "r");
-  if (file == NULL) return -1;
-  while (fgets(line, sizeof line, file) != NULL && count < SHAPER_TAPS) {
-    if (line[0] == '#' || line[0] == '\n') continue;
-    shaper[count] = atoi(line);
-    mz_b2b_shaper_tap(count, shaper[count]);
-    count++;
-  }
-  fclose(file);
-  return count == SHAPER_TAPS && mz_b2b_channel_errors() == 0 ? 0 : -1;
-}
-
-/* State of frame n in the manual bring-up */
-static int planned_state(int chip, long n, const long *starts) {
-  if (n < starts[0]) return ST_SILENCE;
-  if (n < starts[1]) return chip == 0 ? ST_ECHO_TRAIN : ST_FAR_TRAIN;
-  if (n < starts[2]) return chip == 0 ? ST_FAR_TRAIN : ST_ECHO_TRAIN;
-  if (n < starts[3]) return chip == 0 ? ST_ECHO_TRAIN : ST_FAR_TRAIN;
-  return ST_DUPLEX_TRAIN;
-}
 
 static void add(window_sum *sum, double echo, double rest, int error, double float_error) {
   sum->echo += echo * echo;
@@ -188,10 +125,10 @@ int main(int argc, char **argv) {
     if (segments[i] < WINDOW) usage(argv[0]);
   }
   if (fixed_word >= WORDS_PER_SYMBOL) usage(argv[0]);
-  random_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)seed << 32 | seed);
+  mz_b2b_seed(seed);
 
   /* Load the loop and the test shaper */
-  if (load_tables(loop, shaper) != 0) {
+  if (mz_b2b_load_loop(loop, 0, shaper) != 0) {
     printf("FAIL: the tables of the %s loop could not be read\n", loop);
     return 1;
   }
@@ -226,7 +163,7 @@ int main(int argc, char **argv) {
     mz_model_float_reset(c);
     mz_model_float_config(c);
     memset(&ends[c], 0, sizeof ends[c]);
-    ends[c].tau = (long long)(uniform() * UNITS_PER_SYMBOL);
+    ends[c].tau = (long long)(mz_b2b_uniform() * UNITS_PER_SYMBOL);
     if (fixed_word >= 0) ends[c].tau = 0;
     ends[c].move_low = WORDS_PER_SYMBOL;
     ends[c].move_high = -WORDS_PER_SYMBOL;
@@ -242,14 +179,14 @@ int main(int argc, char **argv) {
 
     /* Move to the state of frame n */
     for (int c = 0; c < CHIPS; c++) {
-      int state = planned_state(c, n, starts);
+      int state = mz_b2b_planned_state(c, n, starts, 4);
       previous[c] = n == 1 ? ST_IDLE : ends[c].state;
       if (state != ends[c].state) {
         ends[c].state = state;
         ends[c].since = n;
         if (c == 0) {
           printf("symbol %ld: master %s, slave %s\n", n, state_names[state],
-                 state_names[planned_state(1, n, starts)]);
+                 state_names[mz_b2b_planned_state(1, n, starts, 4)]);
         }
       }
       if (state == ST_FAR_TRAIN && n - ends[c].since == FFE_START) ends[c].ffe_on = 1;
@@ -284,7 +221,7 @@ int main(int argc, char **argv) {
         long long nominal = (long long)CYCLES_PER_SYMBOL * (n - 1) + ADC_START + ADC_PERIOD * i;
         mz_b2b_adc(c, 0, nominal, end->tau + (long long)UNITS_PER_WORD * end->word, 0, &echo, &far,
                    &next);
-        value = ((echo + far) >> TABLE_SHIFT) + llround(NOISE_SD * gaussian());
+        value = ((echo + far) >> TABLE_SHIFT) + llround(NOISE_SD * mz_b2b_gaussian());
         value = (value + (1 << (ADC_SHIFT - 1))) >> ADC_SHIFT;
         samples[i] = value > 32767 ? 32767 : value < -32768 ? -32768 : (int)value;
         echo0 = echo;
@@ -323,16 +260,16 @@ int main(int argc, char **argv) {
   /* Report and check every end */
   for (int c = 0; c < CHIPS; c++) {
     link_end *end = &ends[c];
-    double training = db(end->training.echo / end->training.rest);
-    double duplex = db(end->duplex.echo / end->duplex.rest);
+    double training = mz_b2b_db(end->training.echo / end->training.rest);
+    double duplex = mz_b2b_db(end->duplex.echo / end->duplex.rest);
     int ok = duplex >= training - ERLE_DROP_DB;
     long long phase = (end->tau / UNITS_PER_WORD + end->word) % WORDS_PER_SYMBOL;
 
     printf("%s: ERLE %.2f dB at the end of echo training, %.2f dB in DUPLEX_TRAIN%s\n",
            c ? "slave" : "master", training, duplex, ok ? "" : " (FAIL, limit 1 dB below)");
     printf("%s: DUPLEX_TRAIN slicer MSE %.2f dB, float model %.2f dB\n", c ? "slave" : "master",
-           db(end->duplex.error / end->duplex.count),
-           db(end->duplex.float_error / end->duplex.count));
+           mz_b2b_db(end->duplex.error / end->duplex.count),
+           mz_b2b_db(end->duplex.float_error / end->duplex.count));
     printf("%s: phase word moved %d to %d after echo training, sampling phase %lld\n",
            c ? "slave" : "master", end->move_low, end->move_high, phase);
     failures += !ok;

@@ -5,40 +5,15 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "mz_b2b_harness.h"
 #include "mz_model.h"
-
-int mz_b2b_table_load(int id, const char *path);
-int mz_b2b_table_symbol_peak(int id);
-void mz_b2b_shaper_tap(int j, int value);
-void mz_b2b_channel_reset(void);
-int mz_b2b_channel_errors(void);
-void mz_b2b_dac(int chip, int pair, long long nominal_cycle, int value);
-void mz_b2b_adc(int chip, int pair, long long nominal_cycle, long long offset,
-                int with_next, long long *echo, long long *far,
-                long long *next);
-
-enum {
-  ST_IDLE,
-  ST_SILENCE,
-  ST_ECHO_TRAIN,
-  ST_FAR_TRAIN,
-  ST_DUPLEX_TRAIN,
-  ST_DFE_EXPORT,
-  ST_SWITCHOVER,
-  ST_DATA
-};
 
 #define CHIPS 2
 #define PAIRS 2
-#define CHANNEL_PAIRS 4
-#define SHAPER_TAPS 96
 #define DFE_TAPS 64
 #define FFE_TAPS 32
 #define GEARS 4
 #define GEAR_LENGTHS 3
-#define TABLE_ECHO 0
-#define TABLE_CHANNEL 1
-#define TABLE_NEXT 2
 #define CYCLES_PER_SYMBOL 48
 #define DAC_PERIOD 12
 #define ADC_PERIOD 24
@@ -113,70 +88,11 @@ typedef struct {
 
 static chip_state chips[CHIPS];
 static link_end ends[CHIPS][PAIRS];
-static uint64_t random_state;
 
 static const char *const state_names[] = {"IDLE", "SILENCE", "ECHO_TRAIN", "FAR_TRAIN",
                                           "DUPLEX_TRAIN", "DFE_EXPORT", "SWITCHOVER", "DATA"};
 
 static int model_pair(int chip, int pair) { return PAIRS * pair + chip; }
-
-/* Draw from xorshift64* and the Box-Muller transform */
-static double uniform(void) {
-  random_state ^= random_state >> 12;
-  random_state ^= random_state << 25;
-  random_state ^= random_state >> 27;
-  return ((random_state * 2685821657736338717ULL) >> 11) * (1.0 / 9007199254740992.0);
-}
-
-static double gaussian(void) {
-  double u1 = uniform();
-  double u2 = uniform();
-  if (u1 <= 0.0) u1 = 1e-300;
-  return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
-}
-
-static double db(double ratio) { return ratio > 0.0 ? 10.0 * log10(ratio) : -999.0; }
-
-static int load_tables(const char *loop, int *shaper) {
-  char path[512];
-  char line[128];
-  FILE *file;
-  int count = 0;
-
-  snprintf(path, sizeof path, "dv/tests/cases/b2b/%s/echo.mem", loop);
-  mz_b2b_table_load(TABLE_ECHO, path);
-  snprintf(path, sizeof path, "dv/tests/cases/b2b/%s/channel.mem", loop);
-  mz_b2b_table_load(TABLE_CHANNEL, path);
-  for (int p = 0; p < CHANNEL_PAIRS; p++) {
-    for (int q = 0; q < CHANNEL_PAIRS; q++) {
-      if (p == q) continue;
-      snprintf(path, sizeof path, "dv/tests/cases/b2b/%s/next_%d%d.mem", loop, p, q);
-      mz_b2b_table_load(TABLE_NEXT + CHANNEL_PAIRS * p + q, path);
-    }
-  }
-
-  file = fopen("dv/tests/cases/shaper_kaiser.mem", "r");
-  if (file == NULL) return -1;
-  while (fgets(line, sizeof line, file) != NULL && count < SHAPER_TAPS) {
-    if (line[0] == '#' || line[0] == '\n') continue;
-    shaper[count] = atoi(line);
-    mz_b2b_shaper_tap(count, shaper[count]);
-    count++;
-  }
-  fclose(file);
-  return count == SHAPER_TAPS && mz_b2b_channel_errors() == 0 ? 0 : -1;
-}
-
-/* State of frame n for the manual bring-up of the data tests */
-static int planned_state(int chip, long n, const long *starts) {
-  if (n < starts[0]) return ST_SILENCE;
-  if (n < starts[1]) return chip == 0 ? ST_ECHO_TRAIN : ST_FAR_TRAIN;
-  if (n < starts[2]) return chip == 0 ? ST_FAR_TRAIN : ST_ECHO_TRAIN;
-  if (n < starts[3]) return chip == 0 ? ST_ECHO_TRAIN : ST_FAR_TRAIN;
-  if (n < starts[4]) return ST_DUPLEX_TRAIN;
-  if (n < starts[5]) return ST_DFE_EXPORT;
-  return ST_DATA;
-}
 
 /* Received beats against the far end's payload at the best lag */
 static int payload_errors(const link_end *end, const link_end *far, int *compared,
@@ -259,10 +175,10 @@ int main(int argc, char **argv) {
       fixed_offset >= UNITS_PER_SYMBOL / 2) {
     usage(argv[0]);
   }
-  random_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)seed << 32 | seed);
+  mz_b2b_seed(seed);
 
   /* Load the loop and the test shaper */
-  if (load_tables(loop, shaper) != 0) {
+  if (mz_b2b_load_loop(loop, 1, shaper) != 0) {
     printf("FAIL: the tables of the %s loop could not be read\n", loop);
     return 1;
   }
@@ -300,7 +216,7 @@ int main(int argc, char **argv) {
       mz_model_float_reset(m);
       mz_model_float_config(m);
       memset(&ends[c][p], 0, sizeof ends[c][p]);
-      ends[c][p].tau = (long long)(uniform() * (UNITS_PER_SYMBOL / 2));
+      ends[c][p].tau = (long long)(mz_b2b_uniform() * (UNITS_PER_SYMBOL / 2));
       if (fixed_offset >= 0) ends[c][p].tau = fixed_offset;
     }
     chips[c].state = ST_IDLE;
@@ -321,14 +237,14 @@ int main(int argc, char **argv) {
 
     /* Move to the state of frame n */
     for (int c = 0; c < CHIPS; c++) {
-      int state = planned_state(c, n, starts);
+      int state = mz_b2b_planned_state(c, n, starts, 6);
       previous[c] = n == 1 ? ST_IDLE : chips[c].state;
       if (state != chips[c].state) {
         chips[c].state = state;
         chips[c].since = n;
         if (c == 0) {
           printf("symbol %ld: master %s, slave %s\n", n, state_names[state],
-                 state_names[planned_state(1, n, starts)]);
+                 state_names[mz_b2b_planned_state(1, n, starts, 6)]);
         }
       }
       for (int p = 0; p < PAIRS; p++) {
@@ -343,7 +259,7 @@ int main(int argc, char **argv) {
         int m = model_pair(c, p);
         int dac[4];
         int tx_data;
-        int beat = (int)(uniform() * (1 << bits));
+        int beat = (int)(mz_b2b_uniform() * (1 << bits));
         mz_model_tx_symbol(m, previous[c], bits, 0, 1, beat, 0, &end->x, &dac[0], &dac[1],
                            &dac[2], &dac[3], &tx_data);
         end->on = mz_model_tx_kind(m) != 0;
@@ -404,7 +320,7 @@ int main(int argc, char **argv) {
           long long value;
           mz_b2b_adc(c, p, nominal, offset, with_next, &echo, &far, &next);
           if (ideal_echo) echo = 0;
-          value = ((echo + far + next) >> TABLE_SHIFT) + llround(NOISE_SD * gaussian());
+          value = ((echo + far + next) >> TABLE_SHIFT) + llround(NOISE_SD * mz_b2b_gaussian());
           value = (value + (1 << (ADC_SHIFT - 1))) >> ADC_SHIFT;
           samples[i] = value > 32767 ? 32767 : value < -32768 ? -32768 : (int)value;
         }
@@ -459,8 +375,8 @@ int main(int argc, char **argv) {
       int count;
       int compared;
       int offset;
-      double fixed = db(end->mse_count ? end->mse_fixed / end->mse_count : 0.0);
-      double floating = db(mz_model_float_mse(model_pair(c, p), &count));
+      double fixed = mz_b2b_db(end->mse_count ? end->mse_fixed / end->mse_count : 0.0);
+      double floating = mz_b2b_db(mz_model_float_mse(model_pair(c, p), &count));
       int errors = payload_errors(end, &ends[1 - c][p], &compared, &offset);
       long long wander = end->phase_high - end->phase_low;
       int mse_ok = end->mse_count > 0 && count == end->mse_count &&
@@ -475,8 +391,8 @@ int main(int argc, char **argv) {
       printf("%s pair %d: cursor %.4f and slicer MSE %.2f dB over the last %ld training "
              "symbols, DATA error against the far end's levels %.2f dB at lag %d\n",
              c ? "slave" : "master", p, end->train_ya / end->train_aa,
-             db(end->train_ee / end->train_count), end->train_count,
-             db(end->mse_count ? end->true_mse[lag] / end->mse_count : 0.0), lag);
+             mz_b2b_db(end->train_ee / end->train_count), end->train_count,
+             mz_b2b_db(end->mse_count ? end->true_mse[lag] / end->mse_count : 0.0), lag);
 
       printf("%s pair %d: DATA slicer MSE %.2f dB, float model %.2f dB, over %ld symbols%s\n",
              c ? "slave" : "master", p, fixed, floating, end->mse_count,
