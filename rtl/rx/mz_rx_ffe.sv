@@ -27,6 +27,7 @@ module mz_rx_ffe
   localparam int unsigned STEP_W = UPD_PROD_W - UPD_ROUND_BASE - MU_SHIFT_MIN;
   localparam int unsigned COEF_WIDE_W = FFE_COEF_W + 1;
   localparam int unsigned PHASES = 2;
+  localparam int unsigned MU_VALUES = 2 ** MU_SHIFT_W;
 
   typedef logic [FFE_TAP_W-1:0] tap_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -37,12 +38,14 @@ module mz_rx_ffe
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [STEP_W:0] step_wide_t;
   typedef logic signed [COEF_WIDE_W-1:0] coef_wide_t;
+  typedef logic [MU_VALUES-1:0] mu_select_t;
 
   localparam sum_t Z_HALF = sum_t'(1) <<< (FFE_FRAC_SHIFT - 1);
   localparam z_wide_t Z_MAX = z_wide_t'({1'b0, {(RES_W - 1) {1'b1}}});
   localparam z_wide_t Z_MIN = -Z_MAX - z_wide_t'(1);
   localparam coef_wide_t COEF_MAX = coef_wide_t'({1'b0, {(FFE_COEF_W - 1) {1'b1}}});
   localparam coef_wide_t COEF_MIN = -COEF_MAX - coef_wide_t'(1);
+  localparam mu_select_t MU_SELECT_ZERO = mu_select_t'(1);
 
   function automatic logic adapts(pair_state_e state);
     case (state)
@@ -128,20 +131,22 @@ module mz_rx_ffe
     end
   end
 
-  // Take the update conditions of frame n in slot 47
-  logic                  adapt_q;
-  logic [MU_SHIFT_W-1:0] mu_q;
-  logic                  adapt_en;
+  // Take the update conditions of frame n in slot 47. The step shift is held
+  // one-hot, so that the rounding stage picks one of the fixed shifts and no
+  // shift decode lies in front of upd_delta_q.
+  logic       adapt_q;
+  mu_select_t mu_select_q;
+  logic       adapt_en;
 
   assign adapt_en = in_reset_i | strobe_i.frame_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adapt_q <= 1'b0;
-      mu_q    <= '0;
+      adapt_q     <= 1'b0;
+      mu_select_q <= MU_SELECT_ZERO;
     end else if (adapt_en) begin
-      adapt_q <= ~in_reset_i & adapts(state_i) & rx_cfg_i.ffe_on & ~guard_i;
-      mu_q    <= in_reset_i ? '0 : rx_cfg_i.ffe_mu_shift;
+      adapt_q     <= ~in_reset_i & adapts(state_i) & rx_cfg_i.ffe_on & ~guard_i;
+      mu_select_q <= in_reset_i ? MU_SELECT_ZERO : MU_SELECT_ZERO << rx_cfg_i.ffe_mu_shift;
     end
   end
 
@@ -204,9 +209,14 @@ module mz_rx_ffe
   // Round at 2^(14 + mu) as floor((floor(p / 2^(14 + mu)) + 1) / 2), which
   // equals the specified (p + 2^(14 + mu)) >> (15 + mu) and needs no wide
   // rounding constant.
-  function automatic step_t round_step(upd_prod_t product, logic [MU_SHIFT_W-1:0] mu);
+  function automatic step_t round_step(upd_prod_t product, mu_select_t mu_select);
+    step_wide_t shifted;
     step_wide_t halved;
-    halved = step_wide_t'(product >>> (UPD_ROUND_BASE + int'(mu))) + step_wide_t'(1);
+    shifted = '0;
+    for (int unsigned mu = 0; mu < MU_VALUES; mu++) begin
+      if (mu_select[mu]) shifted = shifted | step_wide_t'(product >>> (UPD_ROUND_BASE + mu));
+    end
+    halved = shifted + step_wide_t'(1);
     return step_t'(halved >>> 1);
   endfunction
 
@@ -217,7 +227,7 @@ module mz_rx_ffe
       upd_delta_q <= '0;
     end else if (upd_delta_en) begin
       for (int unsigned lane = 0; lane < UPD_LANES; lane++) begin
-        upd_delta_q[lane] <= in_reset_i ? '0 : round_step(upd_prod_s2[lane], mu_q);
+        upd_delta_q[lane] <= in_reset_i ? '0 : round_step(upd_prod_s2[lane], mu_select_q);
       end
     end
   end
