@@ -72,11 +72,21 @@ module mz_nlms_recip
   typedef logic [MUL_A_W-1:0] mul_a_t;
   typedef logic [MUL_B_W-1:0] mul_b_t;
 
-  localparam t1_t T1_ONE = '0;
-  localparam t2_t T2_ONE = '0;
   localparam su1_sum_t Y1_HALF = su1_sum_t'(1) << (Y1_SHIFT - 1);
   localparam yu2_sum_t Y2_HALF = yu2_sum_t'(1) << (Y2_SHIFT - 1);
   localparam gain_t GAIN_MAX = '1;
+
+  // Negate modulo 2^T2_W. Bit i flips when any lower bit is set, and the
+  // prefix OR is built as a tree so that the corrections u1 and u2 hold no
+  // borrow chain in front of the operand register.
+  function automatic t2_t negate(t2_t value);
+    t2_t below;
+    below = value << 1;
+    for (int unsigned span = 1; span < T2_W; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return value ^ below;
+  endfunction
 
   // Slot before a given one, for the strobes decoded one slot ahead
   function automatic slot_t slot_ahead(slot_t target);
@@ -178,10 +188,10 @@ module mz_nlms_recip
   mul_b_t               mul_b_q;
   logic     [MUL_W-1:0] mul_prod;
 
-  assign u1_d = T1_ONE - mul_prod[T1_W-1:0];
+  assign u1_d = t1_t'(negate(t2_t'(mul_prod[T1_W-1:0])));
   assign su1_sum = su1_sum_t'(mul_prod[SU1_W-1:0]) + Y1_HALF;
   assign y1_d = su1_sum[Y1_SHIFT+:Y1_W];
-  assign u2_d = T2_ONE - mul_prod[T2_SHIFT+:T2_W];
+  assign u2_d = negate(mul_prod[T2_SHIFT+:T2_W]);
   assign yu2_sum = yu2_sum_t'(mul_prod[YU2_W-1:0]) + Y2_HALF;
   assign y2_d = yu2_sum[Y2_SHIFT+:Y2_W];
 
