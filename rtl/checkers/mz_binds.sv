@@ -59,5 +59,6 @@ bind mz_rx mz_rx_schedule_checker u_rx_schedule_checker (
     .xf_o         (xf_o),
     .lms_write    (lms_write),
     .ffe_mul_start(ffe_strobe.upd_mul1),
-    .ffe_e        (u_ffe.e_q)
+    .ffe_e        (u_ffe.e_q),
+    .ffe_mu_select(u_ffe.mu_select_q)
 );

@@ -2,16 +2,17 @@
 module mz_rx_schedule_checker
   import mz_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input frame_t                   frame_i,
-    input pair_ctl_t                ctl_cfg_i,
-    input tcs_dec_t                 dec_i,
-    input rx_z_t                    z_o,
-    input rx_xf_t                   xf_o,
-    input logic      [FFE_TAPS-1:0] lms_write,
-    input logic                     ffe_mul_start,
-    input err_t                     ffe_e
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input frame_t                        frame_i,
+    input pair_ctl_t                     ctl_cfg_i,
+    input tcs_dec_t                      dec_i,
+    input rx_z_t                         z_o,
+    input rx_xf_t                        xf_o,
+    input logic      [     FFE_TAPS-1:0] lms_write,
+    input logic                          ffe_mul_start,
+    input err_t                          ffe_e,
+    input logic      [2**MU_SHIFT_W-1:0] ffe_mu_select
 );
 
   localparam slot_t Z_SLOT = slot_t'(38);
@@ -99,5 +100,9 @@ module mz_rx_schedule_checker
   a_ffe_update_error :
   assert property (ffe_mul_start |-> ffe_e == last_e_q)
   else $error("equalizer update started without the last decision's error");
+
+  a_ffe_mu_one_hot :
+  assert property ($onehot(ffe_mu_select))
+  else $error("equalizer step shift select is not one-hot");
 
 endmodule
