@@ -18,8 +18,12 @@ module mz_nlms_mul #(
   localparam int unsigned A_EXT_W = A_W + 1;
   localparam int unsigned B_EXT_W = B_W + 1;
   localparam int unsigned FULL_W = A_EXT_W + B_EXT_W;
+  localparam int unsigned LO_W = PROD_W * 2 / 5;
+  localparam int unsigned HI_W = PROD_W - LO_W;
 
   typedef logic [PROD_W-1:0] prod_t;
+  typedef logic [LO_W-1:0] lo_t;
+  typedef logic [HI_W-1:0] hi_t;
 
   // Extend the operands by their signedness
   logic signed [A_EXT_W-1:0] a_ext;
@@ -30,10 +34,8 @@ module mz_nlms_mul #(
 
   // Reduce the product to a sum and a carry row. The product is taken modulo
   // 2^PROD_W, so the rows are cut to that width before the addition.
-  logic  [FULL_W-1:0] row_sum;
-  logic  [FULL_W-1:0] row_carry;
-  prod_t              mul_sum_s1;
-  prod_t              mul_carry_s1;
+  logic [FULL_W-1:0] row_sum;
+  logic [FULL_W-1:0] row_carry;
 
   mz_csa_mul #(
       .A_W(A_EXT_W),
@@ -45,24 +47,42 @@ module mz_nlms_mul #(
       .carry_o(row_carry)
   );
 
+  // Add the lower two fifths of the rows in the first stage, where the row
+  // tree is shallow, and the rest in the second, so that neither stage holds
+  // the whole carry chain
+  logic [LO_W:0] lo_total;
+  lo_t           mul_lo_s1;
+  logic          mul_lo_carry_s1;
+  hi_t           mul_sum_hi_s1;
+  hi_t           mul_carry_hi_s1;
+
+  assign lo_total = {1'b0, row_sum[LO_W-1:0]} + {1'b0, row_carry[LO_W-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_sum_s1   <= '0;
-      mul_carry_s1 <= '0;
+      mul_lo_s1       <= '0;
+      mul_lo_carry_s1 <= 1'b0;
+      mul_sum_hi_s1   <= '0;
+      mul_carry_hi_s1 <= '0;
     end else if (part_en_i) begin
-      mul_sum_s1   <= row_sum[PROD_W-1:0];
-      mul_carry_s1 <= row_carry[PROD_W-1:0];
+      mul_lo_s1       <= lo_total[LO_W-1:0];
+      mul_lo_carry_s1 <= lo_total[LO_W];
+      mul_sum_hi_s1   <= row_sum[PROD_W-1:LO_W];
+      mul_carry_hi_s1 <= row_carry[PROD_W-1:LO_W];
     end
   end
 
-  // Add the rows
+  // Add the upper parts with the carry of the lower
   prod_t mul_prod_s2;
+  hi_t   hi_total;
+
+  assign hi_total = mul_sum_hi_s1 + mul_carry_hi_s1 + hi_t'(mul_lo_carry_s1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_prod_s2 <= '0;
     end else if (join_en_i) begin
-      mul_prod_s2 <= mul_sum_s1 + mul_carry_s1;
+      mul_prod_s2 <= {hi_total, mul_lo_s1};
     end
   end
 
