@@ -6,7 +6,9 @@ BUILD ?= build
 FORMAL_DIR := formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
-FORMAL_TIMEOUT ?= 900
+# The divisor proof takes about 7 minutes alone since P takes the squares of
+# the filtered symbols, and up to 15 on a loaded machine
+FORMAL_TIMEOUT ?= 1800
 FORMAL_PROGRAMS := sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout
 
 .PHONY: formal
