@@ -145,7 +145,20 @@ module mz_rx_front
     end
   end
 
-  assign dc_step = dc_diff_q >>> cfg_i.dc_shift;
+  // Copy the DC shift next to its shifter. The shift changes only at a
+  // frame boundary and is first used in the drain slots, so the copy a cycle
+  // late is exact, and the register file's wiring leaves the update path.
+  logic [DC_SHIFT_W-1:0] dc_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_shift_q <= '0;
+    end else begin
+      dc_shift_q <= cfg_i.dc_shift;
+    end
+  end
+
+  assign dc_step = dc_diff_q >>> dc_shift_q;
   assign dc_d = in_reset ? '0 : dc_q + dc_t'(dc_step);
   assign dc_en = in_reset | (dc_slot_q & rx_dc_valid_q);
   assign unused_dc = dc_step[DC_SUM_W-1] ^ (^dc_sum[DC_ROUND_SHIFT-1:0]);
