@@ -41,9 +41,11 @@ class mz_b2b_startup extends mz_b2b_test;
   int mse_max = B2B_SEQ_MSE_MAX;
 
   function new(string name, mz_b2b_env env);
-    int late_chip = -1;
-    int late_by = 0;
+    int late_chip;
+    int late_by;
     super.new(name, env);
+    late_chip = -1;
+    late_by = 0;
 
     // Let the run reach the sequencer's decisions, because every kind of
     // datapath difference is printed at most a few times per pair

@@ -105,7 +105,7 @@ typedef struct {
 } seq_reg_t;
 
 localparam int unsigned SEQ_REGS = 20;
-localparam seq_reg_t SEQ_REG_LIST[SEQ_REGS] = '{
+const seq_reg_t SEQ_REG_LIST[SEQ_REGS] = '{
     '{'h02C, 32'h0000_0000, TAKE_BOUNDARY},
     '{'h030, 32'h0000_0000, TAKE_DIRECT},
     '{'h148, 32'h1000_0A0A, TAKE_COMMIT},

@@ -78,14 +78,14 @@ virtual class mz_tb_seq_test extends mz_tb_ec_test;
   endtask
 
   // The model's state sequence must contain these states in this order
-  function void expect_log(int p, int states[$]);
+  task expect_log(int p, int states[$]);
     int at = 0;
     foreach (env.pairs[p].state_log[i]) begin
       if (at < states.size() && env.pairs[p].state_log[i] == states[at]) at++;
     end
     check(at == states.size(), $sformatf(
           "pair %0d: states %p, expected the order %p", p, env.pairs[p].state_log, states));
-  endfunction
+  endtask
 endclass
 
 // ENABLE, quiet count, master to ECHO_TRAIN, silence timeout, FAIL until a pair reset
