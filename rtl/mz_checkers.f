@@ -16,6 +16,14 @@ rtl/checkers/mz_frame_timer_checker.sv
 rtl/checkers/mz_seq_checker.sv
 rtl/checkers/mz_rx_schedule_checker.sv
 rtl/checkers/mz_tcs_schedule_checker.sv
+rtl/checkers/mz_seq_cover.sv
+rtl/checkers/mz_ctl_cover.sv
+rtl/checkers/mz_snapshot_cover.sv
+rtl/checkers/mz_fifo_cover.sv
+rtl/checkers/mz_ec_cover.sv
+rtl/checkers/mz_tx_precoder_cover.sv
+rtl/checkers/mz_tcs_acs_cover.sv
+rtl/checkers/mz_tcs_best_cover.sv
 rtl/checkers/mz_binds.sv
 formal/mz_ec_schedule_props.sv
 formal/mz_nlms_divisor_props.sv

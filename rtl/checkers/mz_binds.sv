@@ -26,6 +26,61 @@ bind mz_frame_timer mz_frame_timer_checker #(.COPIES(COPIES)) u_frame_timer_chec
 bind mz_seq mz_seq_checker u_seq_checker (.*);
 bind mz_tcs mz_tcs_schedule_checker u_tcs_schedule_checker (.*);
 
+// Cover points of the test plan
+bind mz_seq mz_seq_cover u_seq_cover (.*);
+bind mz_pair_regs mz_ctl_cover u_ctl_cover (.*);
+bind mz_snapshot mz_snapshot_cover u_snapshot_cover (.*);
+bind mz_dac_fifo mz_fifo_cover #(
+    .COUNT_W(FIFO_CNT_W),
+    .DEPTH  (FIFO_DEPTH)
+) u_fifo_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .run_i  (started_q & ~in_reset_i),
+    .count_i(count_q)
+);
+bind mz_adc_fifo mz_fifo_cover #(
+    .COUNT_W(FIFO_CNT_W),
+    .DEPTH  (FIFO_DEPTH)
+) u_fifo_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .run_i  (started_q & ~in_reset_i),
+    .count_i(count_q)
+);
+bind mz_tcs_rx_fifo mz_fifo_cover #(
+    .COUNT_W(RX_FIFO_CNT_W),
+    .DEPTH  (RX_FIFO_DEPTH)
+) u_fifo_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .run_i  (~clear_i),
+    .count_i(fifo_count_q)
+);
+bind mz_ec mz_ec_cover u_ec_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .in_reset      (in_reset),
+    .round_en      (round_en),
+    .round_over    (round_over),
+    .round_negative(round_value[$bits(round_value)-1]),
+    .lane_acc_sat  (|lane_acc_sat),
+    .lane_coef_sat (|lane_coef_sat),
+    .coef_req_i    (coef_req_i),
+    .coef_rsp_o    (coef_rsp_o)
+);
+bind mz_tx_precoder mz_tx_precoder_cover #(
+    .SUM_W($bits(rounded)),
+    .SYM_W(SYM_W)
+) u_precoder_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .acc_done_s3(acc_done_s3),
+    .rounded    (rounded)
+);
+bind mz_tcs_acs mz_tcs_acs_cover u_acs_cover (.*);
+bind mz_tcs_vit_best mz_tcs_best_cover u_best_cover (.*);
+
 // Run the proved schedule, divisor and update properties in simulation too
 bind mz_ec mz_ec_schedule_props u_schedule_props (
     .clk_i        (clk_i),

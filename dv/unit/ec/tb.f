@@ -8,6 +8,7 @@ rtl/ec/mz_ec_access.sv
 rtl/ec/mz_ec.sv
 rtl/checkers/mz_ec_checker.sv
 rtl/checkers/mz_ram_2p_checker.sv
+rtl/checkers/mz_ec_cover.sv
 +incdir+dv/unit/ec
 dv/unit/ec/mz_ec_tb_if.sv
 dv/unit/ec/mz_ec_tb_pkg.sv

@@ -9,6 +9,8 @@ rtl/tcs/mz_tcs_descrambler.sv
 rtl/tcs/mz_tcs_viterbi.sv
 rtl/checkers/mz_tcs_viterbi_checker.sv
 rtl/checkers/mz_tcs_best_checker.sv
+rtl/checkers/mz_tcs_acs_cover.sv
+rtl/checkers/mz_tcs_best_cover.sv
 +incdir+dv/unit/viterbi
 dv/unit/viterbi/mz_viterbi_tb_if.sv
 dv/unit/viterbi/mz_viterbi_tb_pkg.sv

@@ -1,0 +1,77 @@
+// Sequencer cover points, one per pair
+module mz_seq_cover
+  import mz_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input role_e       role_i,
+    input logic        in_reset_i,
+    input pair_state_e state_i,
+    input logic        move_o,
+    input pair_state_e move_state_o
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // States in force
+  c_state_idle :
+  cover property (!in_reset_i && state_i == ST_IDLE);
+  c_state_silence :
+  cover property (!in_reset_i && state_i == ST_SILENCE);
+  c_state_echo_train :
+  cover property (!in_reset_i && state_i == ST_ECHO_TRAIN);
+  c_state_far_train :
+  cover property (!in_reset_i && state_i == ST_FAR_TRAIN);
+  c_state_duplex_train :
+  cover property (!in_reset_i && state_i == ST_DUPLEX_TRAIN);
+  c_state_dfe_export :
+  cover property (!in_reset_i && state_i == ST_DFE_EXPORT);
+  c_state_switchover :
+  cover property (!in_reset_i && state_i == ST_SWITCHOVER);
+  c_state_data :
+  cover property (!in_reset_i && state_i == ST_DATA);
+  c_state_fail :
+  cover property (!in_reset_i && state_i == ST_FAIL);
+
+  // Moves of the sequence
+  c_idle_silence :
+  cover property (move_o && state_i == ST_IDLE && move_state_o == ST_SILENCE);
+  c_silence_echo_train :
+  cover property (move_o && state_i == ST_SILENCE && move_state_o == ST_ECHO_TRAIN);
+  c_silence_far_train :
+  cover property (move_o && state_i == ST_SILENCE && move_state_o == ST_FAR_TRAIN);
+  c_silence_fail :
+  cover property (move_o && state_i == ST_SILENCE && move_state_o == ST_FAIL);
+  c_echo_train_far_train :
+  cover property (move_o && state_i == ST_ECHO_TRAIN && move_state_o == ST_FAR_TRAIN);
+  c_echo_train_duplex_train :
+  cover property (move_o && state_i == ST_ECHO_TRAIN && move_state_o == ST_DUPLEX_TRAIN);
+  c_echo_train_fail :
+  cover property (move_o && state_i == ST_ECHO_TRAIN && move_state_o == ST_FAIL);
+  c_far_train_echo_train :
+  cover property (move_o && state_i == ST_FAR_TRAIN && move_state_o == ST_ECHO_TRAIN);
+  c_far_train_duplex_train :
+  cover property (move_o && state_i == ST_FAR_TRAIN && move_state_o == ST_DUPLEX_TRAIN);
+  c_duplex_train_dfe_export :
+  cover property (move_o && state_i == ST_DUPLEX_TRAIN && move_state_o == ST_DFE_EXPORT);
+  c_duplex_train_fail :
+  cover property (move_o && state_i == ST_DUPLEX_TRAIN && move_state_o == ST_FAIL);
+  c_dfe_export_switchover :
+  cover property (move_o && state_i == ST_DFE_EXPORT && move_state_o == ST_SWITCHOVER);
+  c_dfe_export_fail :
+  cover property (move_o && state_i == ST_DFE_EXPORT && move_state_o == ST_FAIL);
+  c_switchover_data :
+  cover property (move_o && state_i == ST_SWITCHOVER && move_state_o == ST_DATA);
+  c_switchover_fail :
+  cover property (move_o && state_i == ST_SWITCHOVER && move_state_o == ST_FAIL);
+  c_data_silence :
+  cover property (move_o && state_i == ST_DATA && move_state_o == ST_SILENCE);
+
+  // Both roles through the sequence
+  c_slave_sequence :
+  cover property (move_o && role_i == ROLE_SLAVE);
+
+endmodule
