@@ -33,7 +33,7 @@ bind mz_snapshot mz_snapshot_cover u_snapshot_cover (.*);
 bind mz_dac_fifo mz_fifo_cover #(
     .COUNT_W(FIFO_CNT_W),
     .DEPTH  (FIFO_DEPTH)
-) u_fifo_cover (
+) u_dac_fifo_cover (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .run_i  (started_q & ~in_reset_i),
@@ -42,7 +42,7 @@ bind mz_dac_fifo mz_fifo_cover #(
 bind mz_adc_fifo mz_fifo_cover #(
     .COUNT_W(FIFO_CNT_W),
     .DEPTH  (FIFO_DEPTH)
-) u_fifo_cover (
+) u_adc_fifo_cover (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .run_i  (started_q & ~in_reset_i),
@@ -51,7 +51,7 @@ bind mz_adc_fifo mz_fifo_cover #(
 bind mz_tcs_rx_fifo mz_fifo_cover #(
     .COUNT_W(RX_FIFO_CNT_W),
     .DEPTH  (RX_FIFO_DEPTH)
-) u_fifo_cover (
+) u_rx_fifo_cover (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .run_i  (~clear_i),
