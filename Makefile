@@ -58,16 +58,16 @@ include formal/formal.mk
 include dv/mutants/proofs/proofs.mk
 
 # Programs that the checks call
-PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
+PROGRAMS := verilator verilator_coverage slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
 
 COUNT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
 TEST_LIST = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'
 
 .PHONY: ci check-tools lint elab selftest test coverage mutants loops clean
 
-ci: check-tools lint selftest test elab formal mutants
-	@cat $(BUILD)/selftest/summary.txt $(BUILD)/test/summary.txt $(BUILD)/formal/summary.txt \
-	  $(BUILD)/mutants/summary.txt \
+ci: check-tools lint selftest test coverage elab formal mutants
+	@cat $(BUILD)/selftest/summary.txt $(BUILD)/test/summary.txt $(BUILD)/coverage/summary.txt \
+	  $(BUILD)/formal/summary.txt $(BUILD)/mutants/summary.txt \
 	  | awk '/$(COUNT_LINE)/ { p += $$1; f += $$3 } END { printf "ci: %d passed, %d failed\n", p, f }'
 
 check-tools:
@@ -133,24 +133,37 @@ test-%:
 	  cat $(BUILD)/test/$*/logs/build.log; \
 	fi
 
-# Line and branch coverage of the RTL with Verilator, on the same tests
-# Any failed run, missing data file or missing summary line fails the target.
+# Line, branch and cover-point coverage of the RTL with Verilator, on the tests of
+# dv/tests/coverage.list. Any failed run, missing data, figure under target or
+# cover point never hit (unless listed as known) fails the target.
 COVERAGE := $(BUILD)/coverage
-COVERAGE_TYPES := line branch
+COVERAGE_LIST := dv/tests/coverage.list
+COVERAGE_BENCHES = $(sort $(shell $(TEST_LIST) $(COVERAGE_LIST) | awk '{ print $$1 }'))
+COVERAGE_EXCLUSIONS := dv/mz_coverage_exclusions.tsv
+KNOWN_UNCOVERED := dv/tests/known_uncovered.list
 
-coverage: $(addprefix coverage-,$(BENCHES))
-	@echo "coverage: merging $(BENCHES)"
-	verilator_coverage --write $(COVERAGE)/merged.dat $(COVERAGE)/*/data/*.dat
-	@verilator_coverage $(COVERAGE)/merged.dat > $(COVERAGE)/report.txt 2>&1 \
-	  || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL verilator_coverage could not read the merged data"; exit 1; }
-	@for type in $(COVERAGE_TYPES); do \
-	  grep -E "^ *$$type *: .*\([0-9]+/[1-9][0-9]*\)" $(COVERAGE)/report.txt \
-	    || { cat $(COVERAGE)/report.txt; echo "coverage: FAIL no $$type figure with points in the report"; exit 1; }; \
-	done | tee $(COVERAGE)/summary.txt
+coverage:
+	@rm -rf $(COVERAGE)
+	@mkdir -p $(COVERAGE)
+	@test -n "$(COVERAGE_BENCHES)" || { echo "coverage: FAIL no tests in $(COVERAGE_LIST)"; exit 1; }
+	@status=0; \
+	for bench in $(COVERAGE_BENCHES); do \
+	  $(MAKE) --no-print-directory coverage-$$bench || status=1; \
+	done; \
+	echo "coverage: merging $(COVERAGE_BENCHES)"; \
+	python3 dv/mz_coverage_report.py --exclusions $(COVERAGE_EXCLUSIONS) --known $(KNOWN_UNCOVERED) \
+	  --out $(COVERAGE)/report.txt $(COVERAGE)/*/data/*.dat || status=1; \
+	grep -E '^(line|branch|cover)' $(COVERAGE)/report.txt > $(COVERAGE)/summary.txt || status=1; \
+	awk -v failed=$$status 'END { printf "%d passed, %d failed\n", 1 - failed, failed }' /dev/null \
+	  | tee -a $(COVERAGE)/summary.txt; \
+	exit $$status
 
 coverage-%:
+	@mkdir -p $(COVERAGE)
+	@$(TEST_LIST) $(COVERAGE_LIST) | awk '$$1 == "$*" { $$1 = ""; sub(/^ /, ""); print }' \
+	  > $(COVERAGE)/$*.list
 	@JOBS=$(JOBS) KNOWN_FAILURES=$(KNOWN_FAILURES) TB_SOURCES="$(TB_SOURCES) $(SOURCES_$*)" \
-	  dv/mz_coverage.sh $(COVERAGE)/$* $(call bench_top,$*) $(call bench_tests,$*) \
+	  dv/mz_coverage.sh $(COVERAGE)/$* $(call bench_top,$*) $(COVERAGE)/$*.list \
 	  $(call bench_files,$*)
 
 # Known-answer checks of the C model

@@ -21,8 +21,9 @@ known_failures=${KNOWN_FAILURES:-/dev/null}
 rm -rf "$dir"
 mkdir -p "$dir/data" "$dir/logs"
 
-# Leave the testbench, checkers and macro models out of the count
-printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "rtl/checkers/*"\ncoverage_off -file "rtl/models/*"\n' \
+# Leave the testbench and macro models uncounted, to save run time. The
+# checkers stay in because their cover points are counted.
+printf '`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "rtl/models/*"\n' \
   > "$dir/scope.vlt"
 
 # Split each line into build options (-G, +define+) and run options
@@ -59,17 +60,20 @@ done < "$dir/list"
 for ((image = 0; image < images; image++)); do
   read -r -a options < "$dir/build$image.options" || true
   echo "coverage: building $top in Verilator (image $image, options: ${options[*]:-none})"
+  start=$SECONDS
   sources=()
   for list in "${filelists[@]}"; do
     sources+=(-f "$list")
   done
-  if ! verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
     -j "$jobs" -Mdir "$dir/obj$image" --top-module "$top" "${options[@]}" "$dir/scope.vlt" \
     "${sources[@]}" ${TB_SOURCES:-} > "$dir/build$image.log" 2>&1; then
     tail -40 "$dir/build$image.log"
     echo "coverage: FAIL $top does not build in Verilator, see $dir/build$image.log"
     exit 1
   fi
+  echo "coverage: image $image built in $((SECONDS - start)) s"
 done
 
 # Run one test and classify it as the simulator runs are classified
@@ -79,6 +83,7 @@ run_one() {
   local label=$name.$seed
   local log=$dir/logs/$label.log
   local data=$dir/data/$label.dat
+  local start=$SECONDS
   timeout -k 10 "$timeout_s" "$dir/obj$image/V$top" +TEST="$name" +SEED="$seed" "$@" \
     +verilator+seed+"$seed" +verilator+coverage+file+"$data" > "$log" 2>&1
   local status=$?
@@ -95,7 +100,7 @@ run_one() {
   elif [ ! -s "$data" ]; then
     echo "FAIL $label wrote no coverage data"
   else
-    echo "PASS $label"
+    echo "PASS $label in $((SECONDS - start)) s"
   fi
 }
 export -f run_one
@@ -103,7 +108,9 @@ export dir top timeout_s
 
 # Run every test
 echo "coverage: $(wc -l < "$dir/runs") runs of $top on $jobs cores"
+start=$SECONDS
 xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one < "$dir/runs" | tee "$dir/results"
+echo "coverage: runs of $top took $((SECONDS - start)) s"
 
 # Count the results, allowing the known failures
 awk -v runs="$(wc -l < "$dir/runs")" -v top="$top" '
