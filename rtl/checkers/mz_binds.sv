@@ -31,6 +31,7 @@ bind mz_seq mz_seq_cover u_seq_cover (.*);
 bind mz_pair_regs mz_ctl_cover u_ctl_cover (.*);
 bind mz_snapshot mz_snapshot_cover u_snapshot_cover (.*);
 bind mz_dac_fifo mz_fifo_cover #(
+    .FIFO   ("dac"),
     .COUNT_W(FIFO_CNT_W),
     .DEPTH  (FIFO_DEPTH)
 ) u_dac_fifo_cover (
@@ -40,6 +41,7 @@ bind mz_dac_fifo mz_fifo_cover #(
     .count_i(count_q)
 );
 bind mz_adc_fifo mz_fifo_cover #(
+    .FIFO   ("adc"),
     .COUNT_W(FIFO_CNT_W),
     .DEPTH  (FIFO_DEPTH)
 ) u_adc_fifo_cover (
@@ -49,6 +51,7 @@ bind mz_adc_fifo mz_fifo_cover #(
     .count_i(count_q)
 );
 bind mz_tcs_rx_fifo mz_fifo_cover #(
+    .FIFO   ("rx"),
     .COUNT_W(RX_FIFO_CNT_W),
     .DEPTH  (RX_FIFO_DEPTH)
 ) u_rx_fifo_cover (

@@ -1,5 +1,8 @@
 // FIFO occupancy cover points
 module mz_fifo_cover #(
+    // Name each FIFO, because Verilator merges the cover points of instances
+    // that share their parameters
+    parameter string       FIFO    = "fifo",
     parameter int unsigned COUNT_W = 4,
     parameter int unsigned DEPTH   = 8
 ) (
