@@ -101,7 +101,10 @@ run_one() {
     echo "FAIL $label wrote no coverage data"
   else
     echo "PASS $label in $((SECONDS - start)) s"
+    return
   fi
+  # Count no data of a failed run
+  rm -f "$data"
 }
 export -f run_one
 export dir top timeout_s

@@ -61,7 +61,8 @@ def read_exclusions(path):
             columns = line.rstrip("\n").split("\t")
             if len(columns) != 3 or not columns[2].strip():
                 fail(f"{path}:{number} needs a file pattern, a source text and a reason")
-            rules.append({"file": columns[0], "text": columns[1], "reason": columns[2], "used": 0})
+            rules.append({"file": columns[0], "text": " ".join(columns[1].split()),
+                          "reason": columns[2], "used": 0})
     return rules
 
 
@@ -121,7 +122,7 @@ def main():
         kind, name, line, _, comment = ident
         if kind not in FIGURES or not name.startswith("rtl/"):
             continue
-        text = source_line(cache, name, line)
+        text = " ".join(source_line(cache, name, line).split())
         rule = next((r for r in rules if fnmatch.fnmatch(name, r["file"]) and
                      (r["text"] == "*" or r["text"] in text)), None)
         if rule:
@@ -134,6 +135,21 @@ def main():
             totals[kind][0] += 1
         else:
             missed[kind].append(f"{name}:{line} {comment} | {text.strip()}")
+
+    # Count the same points per instance, as verilator_coverage does
+    instance_totals = {kind: [0, 0] for kind in FIGURES}
+    for key, count in points.items():
+        fields = parse_key(key)
+        kind = fields.get("page", "").split("/", 1)[0].removeprefix("v_")
+        name = fields.get("f", "")
+        if kind not in FIGURES or not name.startswith("rtl/"):
+            continue
+        text = " ".join(source_line(cache, name, int(fields.get("l", "0") or 0)).split())
+        if any(fnmatch.fnmatch(name, r["file"]) and (r["text"] == "*" or r["text"] in text)
+               for r in rules):
+            continue
+        instance_totals[kind][1] += 1
+        instance_totals[kind][0] += bool(count)
 
     # Collect the cover points by module and label
     covers = defaultdict(int)
@@ -164,6 +180,11 @@ def main():
             say(f"{kind:7s}: {figure:5.1f} % ({hit}/{total}), target {TARGET:.0f} %, {verdict}")
             failed |= figure < TARGET
         say(f"excluded: {excluded} points by exclusion rules")
+        for kind in FIGURES:
+            hit, total = instance_totals[kind]
+            if total:
+                say(f"{kind} counted per instance, for information: "
+                    f"{100.0 * hit / total:.1f} % ({hit}/{total})")
         for rule in rules:
             if rule["text"] != "*" and rule["used"] == 0:
                 say(f"coverage: FAIL exclusion matches no missed point: {rule['file']} {rule['text']}")
