@@ -58,7 +58,7 @@ include formal/formal.mk
 include dv/mutants/proofs/proofs.mk
 
 # Programs that the checks call
-PROGRAMS := verilator verilator_coverage slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
+PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
 
 COUNT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
 TEST_LIST = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'

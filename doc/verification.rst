@@ -856,8 +856,8 @@ write them again and print the generator's checks:
 
    python3 dv/loops/mz_loops.py
 
-The same testbench runs in Verilator 5.052, which also measures line and
-branch coverage of the RTL:
+The same testbench runs in Verilator 5.052, which also measures the
+coverage of the RTL (see Coverage below):
 
 .. code-block:: sh
 
@@ -1080,3 +1080,196 @@ hand with the same script, abc pdr took 502 s of wall-clock time and 193 s
 of processor time on a loaded machine. Under a heavier load the runner
 stopped the same check at its 900 s limit and counted it as failed. The echo canceller's miter failed the same check when it was run
 by hand, but that planted fault is not recorded.
+
+Coverage
+--------
+
+``make coverage`` builds the testbenches in Verilator with line, branch and
+user coverage, runs the tests of ``dv/tests/coverage.list``, merges the data
+of every run and writes ``build/coverage/report.txt``. The report gives the
+figures, the hits of every cover point with the runs that reached it, and
+every missed line and branch. ``make coverage-top``, ``make coverage-ec`` and
+``make coverage-viterbi`` run one testbench's share without the checks.
+``make ci`` runs ``coverage`` after ``test``.
+
+The design is every file under ``rtl/``. A line or branch point counts once
+per place in the source and is hit when any instance of its module hits it,
+so the four pairs share one figure. Points named in
+``dv/mz_coverage_exclusions.tsv`` are left out, each with its reason in the
+same row. Only whole files are excluded at present: the checkers, which hold
+the assertions and the cover points, and the models of the PDK macros.
+
+The targets are 90 % of the lines and 90 % of the branches, and every cover
+point hit at least once. The target fails when:
+
+- a run fails, unless its test is a listed known failure, or leaves no data
+- the line or the branch figure is under 90 %
+- a cover point is never hit and is not listed in
+  ``dv/tests/known_uncovered.list`` with its reason
+- an exclusion matches no point, or a listed cover point does not exist
+
+A listed cover point that is hit is reported, so that it can leave the list.
+The list works as the known failures do, and each of its points is also a
+known issue.
+
+Test set
+~~~~~~~~
+
+Coverage runs the unit testbenches and most of the top-level tests once.
+Each left-out run either repeats the logic of a shorter one or needs what
+the CI budget of about half an hour cannot give.
+
+================= ========================================================= ===========================================
+Testbench         Tests                                                     Left out, and why
+================= ========================================================= ===========================================
+Top level         The first seed of every other test, and                   ``ec_erle_short``, ``ec_leak_edges`` and
+                  ``tx_training_export`` with seeds 2 and 5                 ``ec_silent_p_zero`` took 880 s of the
+                                                                            measured runs and added no line, branch or
+                                                                            cover point to the rest of the set.
+                                                                            ``ec_erle_medium``, ``ec_erle_long``,
+                                                                            ``ec_erle_short_clipping`` and
+                                                                            ``tx_long_jitter`` run the same logic for
+                                                                            30,000 to 40,000 symbols.
+                                                                            ``tx_data_index`` is a known failure, and
+                                                                            ``tx_training_export`` with seed 1 fails in
+                                                                            Verilator (see the known issues).
+Echo canceller    The first seed of every test but ``ec_random_lanes4``     ``ec_random_lanes4`` needs a second build at
+                                                                            ``LANES`` 4
+Viterbi decoder   The first seed of every test
+Back to back      None                                                      Each run takes minutes. The moves of the
+                                                                            export handshake are therefore listed as
+                                                                            not reached.
+================= ========================================================= ===========================================
+
+The figures below were measured by ``make coverage JOBS=2`` on a shared
+machine under a load of about 40 on 8 cores, so each step takes longer than
+it will in CI. Building Verilator's top-level image is the largest step.
+The runs of each testbench share its cores, and the longest top-level runs
+are ``rx_decision_echo`` (285 s) and ``tx_pam_all`` (288 s), which took 171 s
+and 153 s in an earlier run under a lighter load. The target was not timed
+with ``JOBS=8`` on an idle machine. There the runs should take about as long
+as the longest run, and the build a few minutes, so coverage is expected to
+add under 10 minutes to the 28 minutes of ``make ci``.
+
+================= ============== ========================== ===============
+Testbench         Build          Runs                       Run time
+================= ============== ========================== ===============
+Top level         414 s          26, all passed             840 s
+Echo canceller    58 s           4, all passed              6 s
+Viterbi decoder   39 s           5, all passed              7 s
+================= ============== ========================== ===============
+
+Results
+~~~~~~~
+
+====================== ===================================== ======== =================
+Figure                 Result                                Target   Measured by
+====================== ===================================== ======== =================
+Lines of the RTL       96.8 % (1,135 of 1,173)               90 %     ``make coverage``
+Branches of the RTL    96.7 % (975 of 1,008)                 90 %     ``make coverage``
+Cover points           84 of 96 hit, 12 listed as not        all hit  ``make coverage``
+                       reached
+====================== ===================================== ======== =================
+
+Counted per instance, as ``verilator_coverage`` counts, the figures are
+97.1 % of lines and 96.2 % of branches. The exclusions remove 14 points.
+The missed lines and branches lie mostly in the export receiver and the
+sequencer's export states, which need a far end, and in the saturation arms
+of the receiver, the equalizers and the timing loop. The report lists each
+of them.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in bound modules of
+``rtl/checkers/`` (``mz_*_cover.sv``), so Verilator counts them as user
+coverage and the simulator compiles them with the other checkers. A point is
+named by its bound instance and its label. Points of a module that has
+several instances (the four pairs) are hit when any instance hits them.
+
+========================================= =================================================================== =============================================================================
+Point                                     What it is                                                          Reached by
+========================================= =================================================================== =============================================================================
+``seq_cover.c_state_idle``                A pair in IDLE                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
+``seq_cover.c_state_silence``             A pair in SILENCE                                                   ``los_ref_move``, ``seq_erle``, ``seq_silence`` and 1 more
+``seq_cover.c_state_echo_train``          A pair in ECHO_TRAIN                                                ``ec_counters``, ``ec_window``, ``rx_decision_echo`` and 6 more
+``seq_cover.c_state_far_train``           A pair in FAR_TRAIN                                                 ``los_ref_move``, ``pll_ref_failover``, ``rx_snapshot_loops`` and 3 more
+``seq_cover.c_state_duplex_train``        A pair in DUPLEX_TRAIN                                              ``rx_commit_index``, ``rx_decision_echo``, ``rx_snapshot_loops`` and 1 more
+``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``tx_training_export``
+``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``tx_training_export``
+``seq_cover.c_state_data``                A pair in DATA                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 14 more
+``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_silence``
+``seq_cover.c_idle_silence``              The sequencer moves from IDLE to SILENCE                            ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
+``seq_cover.c_silence_echo_train``        The sequencer moves from SILENCE to ECHO_TRAIN                      ``seq_erle``, ``seq_silence``
+``seq_cover.c_silence_far_train``         The sequencer moves from SILENCE to FAR_TRAIN                       ``los_ref_move``, ``seq_slave_onset``
+``seq_cover.c_silence_fail``              The sequencer moves from SILENCE to FAIL                            ``seq_silence``
+``seq_cover.c_echo_train_far_train``      The sequencer moves from ECHO_TRAIN to FAR_TRAIN                    ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
+``seq_cover.c_echo_train_duplex_train``   The sequencer moves from ECHO_TRAIN to DUPLEX_TRAIN                 ``seq_erle``
+``seq_cover.c_echo_train_fail``           The sequencer moves from ECHO_TRAIN to FAIL                         ``seq_erle``
+``seq_cover.c_far_train_echo_train``      The sequencer moves from FAR_TRAIN to ECHO_TRAIN                    ``seq_erle``, ``seq_slave_onset``
+``seq_cover.c_far_train_duplex_train``    The sequencer moves from FAR_TRAIN to DUPLEX_TRAIN                  Not reached (known issue)
+``seq_cover.c_duplex_train_dfe_export``   The sequencer moves from DUPLEX_TRAIN to DFE_EXPORT                 Not reached (known issue)
+``seq_cover.c_duplex_train_fail``         The sequencer moves from DUPLEX_TRAIN to FAIL                       Not reached (known issue)
+``seq_cover.c_dfe_export_switchover``     The sequencer moves from DFE_EXPORT to SWITCHOVER                   Not reached (known issue)
+``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         Not reached (known issue)
+``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         Not reached (known issue)
+``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         Not reached (known issue)
+``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
+``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
+``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
+``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 11 more
+``ctl_cover.c_tx_rate_4``                 Transmit DATA at 4 bits per symbol                                  ``apb_regs``, ``dac_underflow_align``, ``fifo_rate_offset`` and 10 more
+``ctl_cover.c_rx_rate_4``                 Receive data mode at 4 bits per symbol                              ``dac_underflow_align``, ``fifo_rate_offset``, ``los_ref_move`` and 10 more
+``ctl_cover.c_tx_rate_5``                 Transmit DATA at 5 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 8 more
+``ctl_cover.c_rx_rate_5``                 Receive data mode at 5 bits per symbol                              ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 12 more
+``ctl_cover.c_tx_rate_6``                 Transmit DATA at 6 bits per symbol                                  ``dac_underflow_align``, ``fifo_rate_offset``, ``los_ref_move`` and 10 more
+``ctl_cover.c_rx_rate_6``                 Receive data mode at 6 bits per symbol                              ``dac_underflow_align``, ``los_ref_move``, ``pll_ref_failover`` and 8 more
+``ctl_cover.c_irq_adc_over``              ``IRQ_STATUS.ADC_OVER`` raised                                      ``adc_fifo_errors``, ``fifo_rate_offset``
+``ctl_cover.c_irq_adc_under``             ``IRQ_STATUS.ADC_UNDER`` raised                                     ``adc_fifo_errors``
+``ctl_cover.c_irq_dac_under``             ``IRQ_STATUS.DAC_UNDER`` raised                                     ``dac_underflow_align``, ``fifo_rate_offset``
+``ctl_cover.c_irq_tx_underrun``           ``IRQ_STATUS.TX_UNDERRUN`` raised                                   ``tx_underrun``
+``ctl_cover.c_irq_rx_overrun``            ``IRQ_STATUS.RX_OVERRUN`` raised                                    ``rx_payload_backpressure``
+``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_silence``
+``ctl_cover.c_irq_signal_lost``           ``IRQ_STATUS.SIGNAL_LOST`` raised                                   ``los_ref_move``
+``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 21 more
+``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    Not reached (known issue)
+``ctl_cover.c_irq_out``                   ``irq_o`` asserted                                                  ``adc_fifo_errors``, ``dac_underflow_align``, ``fifo_rate_offset`` and 5 more
+``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``reset_mid_traffic``
+``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               Not reached (known issue)
+``ctl_cover.c_commit_at_index``           ``COMMIT_AT_INDEX`` written in DATA                                 ``apb_regs``, ``rx_commit_index``
+``ctl_cover.c_register_error``            A register access completes with PSLVERR                            ``apb_regs``, ``seq_regs``
+``ctl_cover.c_access_in_reset``           A coefficient access refused in a pair reset                        ``coef_resets``, ``ec_window``, ``reset_mid_traffic``
+``ctl_cover.c_access_after_reset``        A coefficient access accepted in the first cycle after a pair reset ``coef_resets``, ``reset_mid_traffic``
+``ctl_cover.c_access_waits``              A coefficient access waits for its slot                             ``coef_resets``, ``ec_window``, ``rx_snapshot_loops`` and 1 more
+``snapshot_cover.c_requested``            ``SNAP_REQ`` taken                                                  ``rx_snapshot_loops``, ``snap_reads``
+``snapshot_cover.c_request_in_boundary``  ``SNAP_REQ`` taken in slot 47                                       ``rx_snapshot_loops``, ``snap_reads``
+``snapshot_cover.c_in_force``             A snapshot comes in force                                           ``rx_snapshot_loops``, ``snap_reads``
+``snapshot_cover.c_release_requested``    ``SNAP_RELEASE`` taken while in force                               ``rx_snapshot_loops``, ``snap_reads``
+``snapshot_cover.c_released``             A snapshot is released                                              ``rx_snapshot_loops``, ``snap_reads``
+``snapshot_cover.c_request_with_release`` ``SNAP_REQ`` and ``SNAP_RELEASE`` in one write                      ``snap_reads``
+``snapshot_cover.c_request_in_force``     ``SNAP_REQ`` while a snapshot is in force                           ``snap_reads``
+``snapshot_cover.c_reset_in_force``       A pair reset while a snapshot is in force                           ``snap_reads``
+``snapshot_cover.c_reset_with_request``   A pair reset while a request waits for the boundary                 ``snap_reads``
+``dac_fifo_cover.c_full``                 DAC FIFO full                                                       Not reached (known issue)
+``dac_fifo_cover.c_empty``                DAC FIFO empty after its start                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
+``adc_fifo_cover.c_full``                 ADC FIFO full                                                       ``adc_fifo_errors``, ``fifo_rate_offset``
+``adc_fifo_cover.c_empty``                ADC FIFO empty after its start                                      ``adc_fifo_errors``
+``rx_fifo_cover.c_full``                  Receive payload FIFO full                                           ``rx_payload_backpressure``
+``rx_fifo_cover.c_empty``                 Receive payload FIFO empty after its start                          ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
+``ec_cover.c_estimate_top``               Echo estimate saturated at the top rail                             ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
+``ec_cover.c_estimate_bottom``            Echo estimate saturated at the bottom rail                          ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
+``ec_cover.c_lane_sum_saturated``         A lane accumulator saturates                                        ``ec_saturation``
+``ec_cover.c_coef_saturated``             A coefficient update saturates                                      ``ec_apb_every_slot``, ``ec_random``, ``ec_saturation``
+``ec_cover.c_reset_overtakes_access``     A pair reset overtakes an echo window access that waits for its row ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing``
+``ec_cover.c_access_refused_in_reset``    An echo window access refused in a pair reset                       ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
+``precoder_cover.c_wrap_down``            Precoder sum above +1.0, wrapped down                               ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 10 more
+``precoder_cover.c_wrap_up``              Precoder sum below -1.0, wrapped up                                 ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 11 more
+``precoder_cover.c_plus_one``             Precoder sum exactly +1.0, which becomes -1.0                       ``coef_resets``, ``dac_underflow_align``, ``tx_modulo_boundary`` and 1 more
+``precoder_cover.c_minus_one``            Precoder sum exactly -1.0                                           ``reset_mid_traffic``, ``tx_modulo_boundary``, ``tx_pam_all`` and 1 more
+``acs_cover.c_tied_select``               Two candidates of an add-compare-select tie                         ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 19 more
+``acs_cover.c_metric_wrap``               The path metrics wrap past 2^17                                     ``apb_regs``, ``fifo_rate_offset``, ``los_ref_move`` and 13 more
+``best_cover.c_tied_best``                Two states tie for the best metric                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 19 more
+========================================= =================================================================== =============================================================================
+
+The older cover points of the checkers (``apb_checker``, ``ctl_checker`` and
+``seq_checker``) are counted in the same way and listed in the report.

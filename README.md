@@ -102,19 +102,19 @@ It runs `lint` (Verilator and slang on the full and the one-pair build),
 `selftest` (the C model's known-answer checks), `test` (every test of every
 testbench, once as listed and once from a random start state; the
 back-to-back tests, which take minutes each, run once from a random start
-state), `elab` (synthesis lint: no latches, loops, undriven or multiply
-driven nets), `formal` (SymbiYosys proofs) and `mutants` (deliberate
+state), `coverage` (see below), `elab` (synthesis lint: no latches, loops,
+undriven or multiply driven nets), `formal` (SymbiYosys proofs) and `mutants` (deliberate
 one-line faults in copies of the RTL). `make synth` synthesizes the full
 design. `make loops` regenerates the test loop tables in `dv/tests/cases`
 and needs Python with NumPy and SciPy. The tools that run each step, and
 their versions, are given in `tools/README.rst`.
 
-`make coverage` runs every test in Verilator and measures line and branch
-coverage of the RTL. It fails when a run fails, leaves no coverage data or
-the report lacks a line or branch figure. It is not part of `make ci` yet,
-because the test plan's cover points are not yet written as covergroups
-and because its run time does not fit the CI budget with the back-to-back
-tests.
+`make coverage` runs the tests of `dv/tests/coverage.list` in Verilator,
+merges their line, branch and cover-point coverage and fails when a run
+fails, data is missing, the line or branch figure of the RTL is under 90 %
+or a cover point is never hit (unless it is listed as known). `make ci` runs
+it after `test`. The test set, the exclusions and the cover points are given
+in `doc/verification.rst`, section Coverage.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
@@ -133,7 +133,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 163 passed, 0 failed, 19 runs of 16 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, receive schedule) | 6 proved, unbounded | all proved | `make formal` |
 | Mutants (22 of 30 rows drawn so far) | 18 killed, 4 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, before the receive units and sequencer joined | 97.8 % line, 98.5 % branch (points as Verilator counts them) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 96.8 % line, 96.7 % branch, 84 of 96 cover points (12 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
 | Cells, area, SRAM macros (full design) | 1,124,322 cells, 21.16 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 111,599 cells, 2.83 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -1.55 ns (missed) | 0 ns or more | `make synth` |
