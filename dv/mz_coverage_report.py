@@ -2,6 +2,7 @@
 """Coverage figures and cover points from Verilator coverage data."""
 import argparse
 import fnmatch
+import os
 import re
 import sys
 from collections import defaultdict
@@ -21,6 +22,8 @@ def read_points(paths):
     hitters = defaultdict(set)
     for path in paths:
         run = path.rsplit("/", 1)[-1].removesuffix(".dat")
+        if not os.path.isfile(path):
+            fail(f"no coverage data at {path}")
         with open(path, encoding="utf-8", errors="replace") as data:
             for number, line in enumerate(data, 1):
                 if line.startswith("#") or not line.strip():
@@ -187,7 +190,7 @@ def main():
                     f"{100.0 * hit / total:.1f} % ({hit}/{total})")
         for rule in rules:
             if rule["text"] != "*" and rule["used"] == 0:
-                say(f"coverage: FAIL exclusion matches no missed point: {rule['file']} {rule['text']}")
+                say(f"coverage: FAIL exclusion matches no point: {rule['file']} {rule['text']}")
                 failed = True
 
         if not covers:
