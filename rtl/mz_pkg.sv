@@ -111,6 +111,8 @@ package mz_pkg;
     logic        pre_load_req;
     logic        export_load;
     logic        export_ack;
+    // The transmitter forms a DATA symbol in the next frame, valid in slot 47
+    logic        tx_data_next;
   } pair_ctl_t;
 
   // One-cycle event pulses from a pair
@@ -211,6 +213,13 @@ package mz_pkg;
     xf_t  xf0;
     xf_t  xf1;
   } rx_xf_t;
+
+  // Echo canceller to step control, the filtered symbols that the pass of
+  // frame n shifts in, xf_0(n-1) and xf_1(n-2)
+  typedef struct packed {
+    xf_t xf0;
+    xf_t xf1;
+  } ec_xf_t;
 
   // Step control to echo canceller; update and decision hold for the pass
   // that the phase-0 load starts

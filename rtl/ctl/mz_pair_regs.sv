@@ -95,6 +95,7 @@ module mz_pair_regs
   logic                          boundary;
   logic                          commit_now;
   logic                          tx_next_data;
+  logic                          tx_data_sent_q;
   data_index_t                   index_target_q;
   data_index_t                   index_target_prev_q;
   logic                          index_target_zero_q;
@@ -182,7 +183,7 @@ module mz_pair_regs
     status_word[STATUS_SNAP_IN_FORCE_BIT] = snap_in_force;
     status_word[STATUS_DAC_STARTED_BIT] = fifo_status_i.dac_started;
     status_word[STATUS_ADC_STARTED_BIT] = fifo_status_i.adc_started;
-    status_word[STATUS_TX_DATA_BIT] = tx_status_i.tx_data;
+    status_word[STATUS_TX_DATA_BIT] = tx_data_sent_q;
 
     cmd_word = '0;
     cmd_word[CMD_COMMIT] = commit_pending_q;
@@ -452,10 +453,24 @@ module mz_pair_regs
 
   // Find the DATA symbol formed in the next frame. The transmitter shows
   // the index of the symbol it forms in this frame, so a run goes on with
-  // the next index or starts from zero.
+  // the next index or starts from zero. The transmitter takes the same
+  // flag to end its index with the run.
   assign tx_next_data = ~in_reset_d & ((state_d == ST_DATA) |
                         ((state_d == ST_SWITCHOVER) & (state_q == ST_SWITCHOVER) &
                          (tx_status_i.tx_data | marker_last)));
+
+  // Note whether the symbol sent in this frame is a DATA symbol. The
+  // transmitter flags the symbol it forms for the next frame, and both
+  // STATUS.TX_DATA and the move to DATA take the one that is sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_data_sent_q <= 1'b0;
+    end else if (in_reset_q) begin
+      tx_data_sent_q <= 1'b0;
+    end else if (boundary) begin
+      tx_data_sent_q <= tx_status_i.tx_data;
+    end
+  end
 
   // Load each half of an indexed commit for its DATA symbol, a request in
   // the boundary cycle included. The receiver shows the index of its next
@@ -609,7 +624,7 @@ module mz_pair_regs
       .state_d_i             (state_d),
       .snap_req_i            (cmd[CMD_SNAP_REQ]),
       .snap_release_i        (cmd[CMD_SNAP_RELEASE]),
-      .tx_data_i             (tx_status_i.tx_data),
+      .tx_data_i             (tx_data_sent_q),
       .ack_sent_i            (event_i.ack_sent & ~in_reset_q),
       .rx_status_i           (rx_status_i),
       .tcs_status_i          (tcs_status_i),
@@ -683,6 +698,7 @@ module mz_pair_regs
   assign cfg_o.pre_load_req = cmd[CMD_PRE_LOAD] | seq_pre_load;
   assign cfg_o.export_load  = seq_export_load;
   assign cfg_o.export_ack   = tcs_status_i.hold_far;
+  assign cfg_o.tx_data_next = tx_next_data;
 
   assign state_next_o       = state_d;
 
