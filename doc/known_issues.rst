@@ -172,7 +172,7 @@ traffic back to back                                      one DATA index, every 
                                                           pairs leave DATA while one pair
                                                           changes.
 Every cover point hit           84 of 96, the rest listed ``make coverage`` (96.8 % of
-                                under Cover points not    lines and 96.7 % of branches, both
+                                under Cover points not    lines and 96.8 % of branches, both
                                 reached                   above their 90 % target)
 =============================== ========================= ===================================
 

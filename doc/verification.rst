@@ -1163,21 +1163,20 @@ Back to back      None                                                      Each
 ================= ========================================================= ===========================================
 
 The figures below were measured by ``make coverage JOBS=2`` on a shared
-machine under a load of about 40 on 8 cores, so each step takes longer than
-it will in CI. Building Verilator's top-level image is the largest step.
-The runs of each testbench share its cores, and the longest top-level runs
-are ``rx_decision_echo`` (285 s) and ``tx_pam_all`` (288 s), which took 171 s
-and 153 s in an earlier run under a lighter load. The target was not timed
-with ``JOBS=8`` on an idle machine. There the runs should take about as long
-as the longest run, and the build a few minutes, so coverage is expected to
-add under 10 minutes to the 28 minutes of ``make ci``.
+machine that other jobs loaded, so each step takes longer than it will in
+CI. The whole target took about 14 minutes. Building Verilator's top-level
+image is the largest step, and the longest runs are ``rx_decision_echo``
+(180 s) and ``tx_pam_all`` (144 s). The target was not timed with
+``JOBS=8`` on an idle machine. There the runs should take little more than
+the longest run, and the build a few minutes, so coverage is expected to add
+about 5 to 10 minutes to the 28 minutes of ``make ci``.
 
 ================= ============== ========================== ===============
 Testbench         Build          Runs                       Run time
 ================= ============== ========================== ===============
-Top level         414 s          26, all passed             840 s
-Echo canceller    58 s           4, all passed              6 s
-Viterbi decoder   39 s           5, all passed              7 s
+Top level         282 s          27, all passed             470 s
+Echo canceller    36 s           4, all passed              5 s
+Viterbi decoder   27 s           5, all passed              5 s
 ================= ============== ========================== ===============
 
 Results
@@ -1186,14 +1185,14 @@ Results
 ====================== ===================================== ======== =================
 Figure                 Result                                Target   Measured by
 ====================== ===================================== ======== =================
-Lines of the RTL       96.8 % (1,135 of 1,173)               90 %     ``make coverage``
-Branches of the RTL    96.7 % (975 of 1,008)                 90 %     ``make coverage``
+Lines of the RTL       96.8 % (1,153 of 1,191)               90 %     ``make coverage``
+Branches of the RTL    96.8 % (1,003 of 1,036)               90 %     ``make coverage``
 Cover points           84 of 96 hit, 12 listed as not        all hit  ``make coverage``
                        reached
 ====================== ===================================== ======== =================
 
 Counted per instance, as ``verilator_coverage`` counts, the figures are
-97.1 % of lines and 96.2 % of branches. The exclusions remove 14 points.
+97.1 % of lines and 96.4 % of branches. The exclusions remove 14 points.
 The missed lines and branches lie mostly in the export receiver and the
 sequencer's export states, which need a far end, and in the saturation arms
 of the receiver, the equalizers and the timing loop. The report lists each
@@ -1211,14 +1210,14 @@ several instances (the four pairs) are hit when any instance hits them.
 ========================================= =================================================================== =============================================================================
 Point                                     What it is                                                          Reached by
 ========================================= =================================================================== =============================================================================
-``seq_cover.c_state_idle``                A pair in IDLE                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
+``seq_cover.c_state_idle``                A pair in IDLE                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 23 more
 ``seq_cover.c_state_silence``             A pair in SILENCE                                                   ``los_ref_move``, ``seq_erle``, ``seq_silence`` and 1 more
 ``seq_cover.c_state_echo_train``          A pair in ECHO_TRAIN                                                ``ec_counters``, ``ec_window``, ``rx_decision_echo`` and 6 more
 ``seq_cover.c_state_far_train``           A pair in FAR_TRAIN                                                 ``los_ref_move``, ``pll_ref_failover``, ``rx_snapshot_loops`` and 3 more
 ``seq_cover.c_state_duplex_train``        A pair in DUPLEX_TRAIN                                              ``rx_commit_index``, ``rx_decision_echo``, ``rx_snapshot_loops`` and 1 more
 ``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``tx_training_export``
 ``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``tx_training_export``
-``seq_cover.c_state_data``                A pair in DATA                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 14 more
+``seq_cover.c_state_data``                A pair in DATA                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 15 more
 ``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_silence``
 ``seq_cover.c_idle_silence``              The sequencer moves from IDLE to SILENCE                            ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
 ``seq_cover.c_silence_echo_train``        The sequencer moves from SILENCE to ECHO_TRAIN                      ``seq_erle``, ``seq_silence``
@@ -1238,12 +1237,12 @@ Point                                     What it is                            
 ``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
 ``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
 ``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
-``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 11 more
+``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 12 more
 ``ctl_cover.c_tx_rate_4``                 Transmit DATA at 4 bits per symbol                                  ``apb_regs``, ``dac_underflow_align``, ``fifo_rate_offset`` and 10 more
 ``ctl_cover.c_rx_rate_4``                 Receive data mode at 4 bits per symbol                              ``dac_underflow_align``, ``fifo_rate_offset``, ``los_ref_move`` and 10 more
 ``ctl_cover.c_tx_rate_5``                 Transmit DATA at 5 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 8 more
 ``ctl_cover.c_rx_rate_5``                 Receive data mode at 5 bits per symbol                              ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 12 more
-``ctl_cover.c_tx_rate_6``                 Transmit DATA at 6 bits per symbol                                  ``dac_underflow_align``, ``fifo_rate_offset``, ``los_ref_move`` and 10 more
+``ctl_cover.c_tx_rate_6``                 Transmit DATA at 6 bits per symbol                                  ``dac_underflow_align``, ``fifo_rate_offset``, ``los_ref_move`` and 11 more
 ``ctl_cover.c_rx_rate_6``                 Receive data mode at 6 bits per symbol                              ``dac_underflow_align``, ``los_ref_move``, ``pll_ref_failover`` and 8 more
 ``ctl_cover.c_irq_adc_over``              ``IRQ_STATUS.ADC_OVER`` raised                                      ``adc_fifo_errors``, ``fifo_rate_offset``
 ``ctl_cover.c_irq_adc_under``             ``IRQ_STATUS.ADC_UNDER`` raised                                     ``adc_fifo_errors``
@@ -1252,7 +1251,7 @@ Point                                     What it is                            
 ``ctl_cover.c_irq_rx_overrun``            ``IRQ_STATUS.RX_OVERRUN`` raised                                    ``rx_payload_backpressure``
 ``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_silence``
 ``ctl_cover.c_irq_signal_lost``           ``IRQ_STATUS.SIGNAL_LOST`` raised                                   ``los_ref_move``
-``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 21 more
+``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
 ``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    Not reached (known issue)
 ``ctl_cover.c_irq_out``                   ``irq_o`` asserted                                                  ``adc_fifo_errors``, ``dac_underflow_align``, ``fifo_rate_offset`` and 5 more
 ``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``reset_mid_traffic``
@@ -1272,19 +1271,19 @@ Point                                     What it is                            
 ``snapshot_cover.c_reset_in_force``       A pair reset while a snapshot is in force                           ``snap_reads``
 ``snapshot_cover.c_reset_with_request``   A pair reset while a request waits for the boundary                 ``snap_reads``
 ``dac_fifo_cover.c_full``                 DAC FIFO full                                                       Not reached (known issue)
-``dac_fifo_cover.c_empty``                DAC FIFO empty after its start                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
+``dac_fifo_cover.c_empty``                DAC FIFO empty after its start                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 23 more
 ``adc_fifo_cover.c_full``                 ADC FIFO full                                                       ``adc_fifo_errors``, ``fifo_rate_offset``
 ``adc_fifo_cover.c_empty``                ADC FIFO empty after its start                                      ``adc_fifo_errors``
 ``rx_fifo_cover.c_full``                  Receive payload FIFO full                                           ``rx_payload_backpressure``
-``rx_fifo_cover.c_empty``                 Receive payload FIFO empty after its start                          ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
+``rx_fifo_cover.c_empty``                 Receive payload FIFO empty after its start                          ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 23 more
 ``ec_cover.c_estimate_top``               Echo estimate saturated at the top rail                             ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
 ``ec_cover.c_estimate_bottom``            Echo estimate saturated at the bottom rail                          ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
 ``ec_cover.c_lane_sum_saturated``         A lane accumulator saturates                                        ``ec_saturation``
 ``ec_cover.c_coef_saturated``             A coefficient update saturates                                      ``ec_apb_every_slot``, ``ec_random``, ``ec_saturation``
 ``ec_cover.c_reset_overtakes_access``     A pair reset overtakes an echo window access that waits for its row ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing``
 ``ec_cover.c_access_refused_in_reset``    An echo window access refused in a pair reset                       ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
-``precoder_cover.c_wrap_down``            Precoder sum above +1.0, wrapped down                               ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 10 more
-``precoder_cover.c_wrap_up``              Precoder sum below -1.0, wrapped up                                 ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 11 more
+``precoder_cover.c_wrap_down``            Precoder sum above +1.0, wrapped down                               ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 11 more
+``precoder_cover.c_wrap_up``              Precoder sum below -1.0, wrapped up                                 ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 12 more
 ``precoder_cover.c_plus_one``             Precoder sum exactly +1.0, which becomes -1.0                       ``coef_resets``, ``dac_underflow_align``, ``tx_modulo_boundary`` and 1 more
 ``precoder_cover.c_minus_one``            Precoder sum exactly -1.0                                           ``reset_mid_traffic``, ``tx_modulo_boundary``, ``tx_pam_all`` and 1 more
 ``acs_cover.c_tied_select``               Two candidates of an add-compare-select tie                         ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 19 more
