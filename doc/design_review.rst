@@ -25,8 +25,7 @@ not exist yet.
        e(n) = y(n) minus a(n) drives the equalizer, the feedback equalizer,
        the timing loop and the MSE monitor.
      - b2b_postcursor: postcursor loop back to back, b_1 and the MSE
-       monitor against the floating-point model. Fails until the equalizer
-       and decision unit are built.
+       monitor against the floating-point model. Passes.
    * - An adaptive T/2 equalizer rebuilds its target at any sampling phase, so
        the timing detector has no stable point and the phase word drifts.
      - serious
@@ -34,9 +33,10 @@ not exist yet.
        after a programmed count into FAR_TRAIN, and the detector works on
        y(n).
      - b2b_data_short, b2b_data_medium and b2b_data_long: phase word
-       wander over 3,000 DATA symbols on each test loop. Fails until the
-       timing loop is built. Planned: floating-point run showing the phase
-       settles on every test loop
+       wander over 3,000 DATA symbols on each test loop. Fails on one
+       slave pair of the short loop and on every pair of the medium and
+       long loops (known issues), where the detector on y(n) finds no good
+       stable phase
    * - Both ends send the same training sequence, offset by less than the
        canceller span, so in DUPLEX_TRAIN the canceller learns and removes the
        far-end signal.
@@ -47,8 +47,8 @@ not exist yet.
        b2b_duplex_short, b2b_duplex_medium and b2b_duplex_long: DUPLEX_TRAIN
        back to back with loop delays inside the span, ERLE against the
        fixed-point model, MSE against the floating-point model and the
-       slicer power held. Fails until the equalizer and decision unit are
-       built.
+       slicer power held. The design equals the model. Fails on the ERLE
+       held within 1 dB of training (known issues)
    * - Ends on separate references drift apart at ppm rates, the echo seen at
        a moving phase outruns the tracking canceller, and the ADC FIFO margin
        runs out.
@@ -145,13 +145,11 @@ not exist yet.
      - Fixed in the specification. The full-duplex states update from e(n)
        through a filtered-symbol delay line per phase (27 macros per pair),
        ECHO_TRAIN from the residual. The echo canceller and step control
-       implement both sources. The equalizer and slicer that feed the
-       decision source are not built.
+       implement both sources.
      - b2b_duplex_* and b2b_data_*: DUPLEX_TRAIN and DATA back to back,
        bit-exact against the fixed-point model on two pairs of each chip,
        ERLE against the fixed-point model and MSE against the
-       floating-point model. Fails until the equalizer and decision unit
-       are built.
+       floating-point model. The design equals the model
    * - Resetting the pair that disciplines a slave chip's PLL took the other
        pairs down.
      - serious
@@ -187,10 +185,44 @@ not exist yet.
      - los_ref_move for the loss detection at one end, its return to
        SILENCE and the move of the timing reference. b2b_los_master and
        b2b_los_slave: pair reset of one end in DATA, loss declared at the
-       other end, both ends back in DATA, the other pairs bit-exact. Fails
-       while the startup does not reach DATA
+       other end, both ends back in DATA, the other pairs bit-exact. The
+       design equals the model. Fails on the energy-detect level and the
+       retraining order (known issues)
    * - A rate change lost payload bits because beats carried no bit count.
      - serious
      - Fixed by ``tx_payload_bits_o`` and ``rx_payload_bits_o``.
      - tx_pam_all for the transmit bit count at every rate. b2b_l2_rate for
        the receive side
+   * - The decision-directed echo update was normalized by the power of x,
+       but e(n) and the filtered symbols both carry the equalizer's gain, so
+       its step grew with the square of that gain: 17 times the intended step
+       on the short loop, where the full-duplex ERLE fell from 46 to 15 dB,
+       and 280 times on the medium loop, where the update diverged.
+     - serious
+     - Fixed in the specification and the design. With the decision source,
+       P averages the mean square of the filtered symbols that the pass
+       shifts in, and the gain is shifted by 2 in place of 11.
+     - rx_decision_echo and every top-level test in the full-duplex states,
+       bit-exact against the model. b2b_duplex_short and b2b_duplex_medium
+       for the ERLE and MSE back to back
+   * - The feedback equalizer adapted while the timing loop acquired, before
+       the equalizer started, which gave the detector a false stable point
+       half a symbol late, and the far end's precoder assumes a cursor of
+       exactly 1, which a reference tap set below the unit cursor does not
+       give in the training time.
+     - serious
+     - Fixed in the specification and the design. The feedback update waits
+       for ``SEQ_STATUS.FFE_ON``, and the reference value must give the
+       unit cursor (receiver specification).
+     - seq_erle, rx_snapshot_loops and b2b_startup for the hold, bit-exact.
+       b2b_data_short and ``make b2b-model`` for data at 3 bits
+   * - The timing detector on y(n) settles where the precursor at y
+       vanishes, which on the medium and long loops is not near the best
+       sampling phase, and a slave whose segment 2 is short still moves its
+       phase after its echo training.
+     - serious
+     - Open. Segment 2 must be long enough for the slave's loop to settle
+       (startup specification). No detector tried gives a good stable phase
+       on every loop (known issues).
+     - b2b_duplex_* and b2b_data_* (known failures), ``make
+       b2b-duplex-model`` for the model alone

@@ -19,103 +19,56 @@ Tests that fail
 
 These tests fail against the present design and are listed in
 ``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing. Before the feedback equalizer was held until the equalizer
-starts, the back-to-back tests on the short loop agreed with the
-fixed-point model in every compared value (x, dg, residual, z, y, a, e, xf
-and ``pll_phase_o`` on pairs 0 and 1 of both chips) and with the model's
-decoder in every beat, so the failure of ``b2b_duplex_short`` lies in the
-link itself: the model fails in the same way. While the design adapted its
-feedback equalizer before the equalizer started, every test that trains
-differed from the model. With the hold in the design,
-``b2b_l1_marker_to_*``, ``b2b_rx_backpressure``, ``b2b_uc1`` and
-``b2b_uc4`` equal the model in every compared value, and all of them but
-``b2b_uc1`` pass.
+failing. In every one of them the design equals the fixed-point model in
+every compared value (x, dg, residual, z, y, a, e, xf and ``pll_phase_o``
+on pairs 0 and 1 of both chips, and every decoded beat against the model's
+decoder). They fail on the link itself, which the model shows in the same
+way. The figures are from one run of each (seed 1, random start,
+``make test``).
 
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
 =========================== ==========================================================
+``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Expected:
+                            every pair carries data. Seen: seven of the eight pairs
+                            carry data with no beat wrong and a DATA slicer MSE of
+                            -34.5 to -36.2 dB, each within 0.02 dB of its
+                            floating-point reference. On slave pair 1 the phase word
+                            wanders by 4,950 against the test's limit of 4,096, the
+                            slicer MSE is -28.9 dB and 1,016 beats differ from the
+                            far end's payload. The slave's timing loop still moves
+                            the sampling phase after its echo training, because the
+                            test shortens segment 2 (see the weaknesses).
 ``b2b_duplex_short``        Manual bring-up on the short loop without NEXT. Expected:
                             the full-duplex ERLE within 1 dB of the training ERLE.
                             Seen: 38.1 to 41.7 dB on the master's pairs after 45.6 to
                             47.8 dB, and 13.8 to 22.0 dB on the slave's after 42.6 to
-                            42.9 dB, with the slicer MSE at -28.4 to -35.7 dB, each
-                            equal to its float reference. The design equals the
-                            model. Before the decision source was normalized by the
-                            filtered symbols, the ERLE was 14 to 16 dB on every pair
-                            and slave pair 0 stayed at -12 dB. The slave loses most
-                            because the test shortens segment 2, so its timing loop
-                            still moves the sampling phase in FAR_TRAIN after its
-                            echo training (see the weaknesses).
-``b2b_data_short``          Manual bring-up with NEXT at 3 bits per symbol. Every
-                            pair carries data: no beat differs from the far end's
-                            payload, the slicer MSE of every pair (-34.3 to
-                            -35.9 dB) is within 0.4 dB of its float reference, and
-                            the phase words wander by 98 to 330. Expected: the design
-                            equals the model. Seen: the design adapts the feedback
-                            equalizer before ``SEQ_STATUS.FFE_ON``, so y, a, e and
-                            the phase word differ from the model from symbol 181,
-                            and 6 and 11 beats of slave pairs 0 and 1 differ from
-                            the model's decoder early in DATA.
-``rx_decision_echo``,       FAR_TRAIN or DUPLEX_TRAIN before the equalizer starts.
-``rx_snapshot_loops``,      Expected: the feedback taps hold until
-``seq_erle``,               ``SEQ_STATUS.FFE_ON`` (receiver specification, section
-``seq_silence``,            Decision unit in training). Seen: the design adapts
-``seq_slave_onset``,        them, so y, a and e differ from the model (for example
-``b2b_startup``,            ``seq_erle``, symbol 1648, export tap 1 -2 where the
-``b2b_l1_frame*_to_*``,     model gives 0, and ``b2b_startup``, slave pair 1,
-``b2b_l2_rate``,            symbol 232). ``b2b_l1_frame*``, ``b2b_l2_rate`` and
-``b2b_postcursor``          ``b2b_postcursor`` were not run against this rule. They
-                            are listed because they train in the same way.
-``b2b_data_long``,          Long loop. Expected: the link carries data as on the
-``b2b_duplex_long``         short loop. Seen: the design equals the fixed-point
-                            model in every compared value and its decoder in every
-                            beat, and the link fails in the model alike. In
-                            ``b2b_data_long`` the echo training ERLE is 31.3 to
-                            36.5 dB and the DATA slicer MSE -28.75 to -28.96 dB,
-                            within 0.2 dB of the floating-point model, but the
-                            phase words wander 23,803 to 1,025,463 against the
-                            limit of 4,096, and 2,948 to 2,992 of the 3,404 beats
-                            of each pair differ from the far end's payload. The
-                            model's decisions agree in sign with the far end's
-                            symbols in only 66 to 74 % of FAR_TRAIN symbols and 58
-                            to 65 % of DUPLEX_TRAIN symbols. In
-                            ``b2b_duplex_long`` (no NEXT) the full-duplex ERLE
-                            falls from 42.7 to 50.1 dB at the end of echo training
-                            to 1.7 to 4.8 dB in DUPLEX_TRAIN. The DUPLEX_TRAIN
-                            slicer MSE is -6.1 to -7.5 dB against -5.1 to -8.0 dB
-                            of the floating-point model, more than 0.5 dB apart on
-                            five pairs, and the slicer input power of three slave
-                            pairs falls by more than half.
-``b2b_data_medium``,        Medium loop. The phase words wander far past the test's
-``b2b_duplex_medium``       limit (1,211,291 on master pair 0). Before the step
-                            control was normalized by the filtered symbols, the
-                            decision update diverged (full-duplex ERLE -13 dB, slicer
-                            MSE -2 dB against 5 dB of the floating-point model). Since,
-                            it no longer diverges, and the design differs from the
-                            model from the first DUPLEX_TRAIN symbol. The timing loop
-                            has no good stable phase on this loop (see the
-                            weaknesses).
-Top-level tests in the      Every top-level test that runs a pair in DUPLEX_TRAIN,
-decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
-                            ``apb_regs``, ``coef_resets``, ``dac_underflow_align``,
-                            ``fifo_rate_offset``, ``los_ref_move``,
-                            ``pll_ref_failover``, ``reset_mid_traffic``,
-                            ``rx_commit_index``, ``rx_decision_echo``,
-                            ``rx_path_metrics``, ``rx_payload_backpressure``,
-                            ``rx_snapshot_loops``, ``seq_erle``, ``tx_bank_swap``,
-                            ``tx_data_index``, ``tx_long_jitter``,
-                            ``tx_modulo_boundary``, ``tx_pam_all``,
-                            ``tx_training_export`` and ``tx_underrun`` (seed 1, each
-                            run once). Expected: P and g equal to the model. Seen: the
-                            design still forms P from x and g with mu 2^31 / D there,
-                            for example g saturated against 0xaac0000 of the model at
-                            P = 0, and P 0x20000000 against 0x1fe00701 in the first
-                            DUPLEX_TRAIN frame of ``rx_decision_echo``.
-``b2b_l1_frame0_to_*_late`` One chip 1,500 symbols late. Two pairs enter DATA one
-                            frame before the sequencer model (frame 15,047 against
-                            SWITCHOVER in the model). The model and the design read
-                            the DATA entry differently when the receiver is in data
-                            mode before SWITCHOVER.
+                            42.9 dB, with the DUPLEX_TRAIN slicer MSE at -33.8 to
+                            -35.7 dB, equal to the floating-point model within
+                            0.01 dB. The slave loses most for the reason given
+                            above. The master's loss is the residual of the
+                            normalized decision update (see the weaknesses).
+``b2b_data_medium``,        Medium loop. Expected: as on the short loop. Seen: in
+``b2b_duplex_medium``       ``b2b_duplex_medium`` the full-duplex ERLE is 15.0 to
+                            16.2 dB on the master and 2.0 to 6.6 dB on the slave
+                            after 42.8 to 45.8 dB of training, and the slave's
+                            slicer MSE is -9 dB with its input power 3 to 4 dB
+                            down. In ``b2b_data_medium`` the phase words wander by
+                            7,206 to 799,797 and 2,566 to 2,989 of the 3,404 beats
+                            of each pair differ from the far end's payload, at a
+                            DATA slicer MSE of -28.8 dB, the variance of a uniform
+                            error. The timing loop has no good stable phase on this
+                            loop.
+``b2b_data_long``,          Long loop. Seen: in ``b2b_data_long`` the DATA slicer
+``b2b_duplex_long``         MSE is -28.8 to -29.0 dB, within 0.2 dB of the
+                            floating-point model, but the phase words wander 23,803
+                            to 1,025,463 and 2,948 to 2,992 of the 3,404 beats of
+                            each pair differ from the far end's payload. In
+                            ``b2b_duplex_long`` (no NEXT) the full-duplex ERLE falls
+                            from 42.7 to 50.1 dB at the end of echo training to 1.7
+                            to 4.8 dB, and the DUPLEX_TRAIN slicer MSE is -6.1 to
+                            -7.5 dB against -5.1 to -8.0 dB of the floating-point
+                            model, more than 0.5 dB apart on five pairs.
 ``b2b_los_master``,         Startup to DATA, then ``PAIR_CMD.RESET`` of master pair 0
 ``b2b_los_slave``           (``_master``) or slave pair 0 near frame 13,550. Expected:
                             the far end leaves DATA after ``SEQ_LOS_COUNT`` (64)
@@ -123,29 +76,23 @@ decision states             DFE_EXPORT, SWITCHOVER or DATA: ``adc_fifo_errors``,
                             1 to 3 stay in DATA. Seen: the far end's ``MON_PWR_ED``
                             settles at 0x00012000 to 0x00040000 once the reset pair
                             is silent, above the reset value of ``SEQ_ED_LEVEL``
-                            (0x00010000). So the far end leaves DATA only through
+                            (0x00010000), so the far end leaves DATA only through
                             the path-metric monitor, 970 to 1,071 symbols after the
                             reset. Some or all of pairs 1 to 3 leave DATA in the
-                            same way, between frames 14,475 and 16,672, because the
-                            link carries little or no data (see
-                            ``b2b_data_short``). Pairs that train again can fail
-                            the ERLE check (cause 2), because the slave misses the
-                            onset of the master's first ECHO_TRAIN (see the
-                            weaknesses). The design equals the model in every
-                            state and compared value, and the slave chip's
-                            reference and hold follow the ``CHIP_CTRL`` rules
-                            around the reset.
+                            same way, because the link carries little data in the
+                            sequencer's bring-up. Pairs that train again can fail
+                            the ERLE check, because the slave misses the onset of
+                            the master's first ECHO_TRAIN (see the weaknesses). The
+                            slave chip's reference and hold follow the
+                            ``CHIP_CTRL`` rules around the reset.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
-                            slicer error is near that of a uniform error (-46.8 to
-                            -47.0 dB on slave pairs 0 and 3), so the link carries
-                            little or no data, and every pair leaves DATA through
-                            the loss detector between frames 14,440 and 14,547.
-                            The updates stop there (1,174,272 on master pair 0,
-                            1,529 passes). ``EC_PROD_TOTAL`` grows by exactly 768
-                            per symbol. The design equals the model in every state
-                            and compared value.
+                            slicer error is that of a uniform error, so the link
+                            carries no data, and every pair leaves DATA through the
+                            loss detector between frames 14,440 and 14,547. The
+                            updates stop there. ``EC_PROD_TOTAL`` grows by exactly
+                            768 per symbol. See Data mode at 4 to 6 bits.
 =========================== ==========================================================
 
 Targets not met
@@ -154,45 +101,46 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -1.55 ns worst setup      Measured by ``make synth``
-full design                     slack by the synthesis    (1,124,322 cells) before the
-                                estimate; -1.31 ns on the monitors' power update was split
-                                design before the         into half-word additions. Two
-                                decision unit and         rounds of pipelining were made
-                                sequencer joined          before that run: operand registers
-                                                          in front of every multiply of the
-                                                          echo lanes, the precoder and the
-                                                          step control, carry-save rows
-                                                          across the first multiply stage,
-                                                          and every slot strobe from a flop
-                                                          decoded one slot ahead. The worst
-                                                          netlist paths of that run were the
-                                                          monitors' 32-bit power update in
-                                                          the control unit (60 levels), the
-                                                          first stage of the equalizer's
-                                                          update multipliers and the echo
-                                                          lane's carry-propagate addition.
-                                                          The worst path took 13.62 ns, of
-                                                          which 7.45 ns were cell delay and
-                                                          6.17 ns the wire-load estimate.
-                                                          ``make synth-reduced`` on the
-                                                          present design meets the clock by
-                                                          0.18 ns by the estimate, and no
-                                                          monitor path is among its ten worst
-                                                          netlist paths. ``make synth`` has
-                                                          not been run again. Figures move by
-                                                          up to 0.9 ns between runs of nearly
-                                                          the same design.
-Data-mode acceptance            Not measured              Slicer MSE within 0.5 dB of the
-                                                          floating-point model and decoded
-                                                          bits equal to the C trellis decoder
-                                                          on every test loop: the link does
-                                                          not yet carry data back to back
-                                                          (``b2b_data_short``). The model's
-                                                          self-test measures the fixed-point
-                                                          chain 0.35 dB from the
-                                                          floating-point chain on a synthetic
-                                                          channel (``make selftest``).
+96 MHz at the slow corner,      -1.78 ns worst setup      Measured by ``make synth`` (1,148,074
+full design                     slack by the synthesis    cells) on the design before the
+                                estimate; -1.31 ns on the monitors' power update was split and
+                                design before the         the DC shift was copied into the
+                                decision unit and         receive unit. All ten worst paths of
+                                sequencer joined          that run were the monitors' power
+                                                          update and the DC update from the
+                                                          register file, both since mended.
+                                                          Three rounds of pipelining were
+                                                          made: operand registers in front of
+                                                          every multiply, carry-save rows
+                                                          across the first multiply stage and
+                                                          slot strobes from flops decoded one
+                                                          slot ahead; then the monitors' power
+                                                          update in half-word additions, the
+                                                          equalizer's step shift held one-hot
+                                                          and its update multipliers split,
+                                                          and the reciprocal's corrections
+                                                          negated without a borrow chain. Unit
+                                                          runs of the equalizer, the step
+                                                          control and the monitor show the
+                                                          mended paths with positive slack.
+                                                          Figures move by up to 0.9 ns between
+                                                          runs of nearly the same design.
+Data-mode acceptance            Short loop, 3 bits: met   Slicer MSE within 0.5 dB of the
+                                on seven of eight pairs   floating-point model and decoded
+                                of ``b2b_data_short``     bits equal to the C trellis decoder
+                                and on every end of       on every test loop. The design
+                                ``make b2b-model`` (seeds equals the model and its decoder on
+                                1 to 8)                   every loop, and its slicer MSE is
+                                                          within 0.2 dB of the floating-point
+                                                          model, but only the short loop at
+                                                          3 bits carries data. The medium and
+                                                          long loops do not (see Tests that
+                                                          fail), nor do 5 and 6 bits (see
+                                                          Data mode at 4 to 6 bits). Two
+                                                          rounds of fixes were made: the
+                                                          normalized decision-directed echo
+                                                          step, and the feedback equalizer's
+                                                          hold with the unit cursor.
 Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
 128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
                                                           ``+FULL``), but the link does not

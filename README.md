@@ -55,9 +55,11 @@ What is built and tested:
   accumulation, coefficients and delay lines in SRAM behind a RAM wrapper, a
   clearing pass after every reset, APB coefficient access riding on the
   pass, and work and saturation counters.
-- NLMS step control: leaky transmit power, a reciprocal from a seed table and
-  two Newton-Raphson steps forming mu/(eps + P), four gears and a tracking
-  step, freeze, and the hold for 384 symbols after the transmitter turns on.
+- NLMS step control: leaky power of the update's operand (x in echo
+  training, the filtered symbols in the full-duplex states), a reciprocal
+  from a seed table and two Newton-Raphson steps forming mu/(eps + P), four
+  gears and a tracking step, freeze, and the hold for 384 symbols after the
+  transmitter turns on.
 - Receive unit: DC removal, gain, echo subtraction, a 32-tap T/2 equalizer
   with LMS and a fixed reference tap, the filtered symbols for the echo
   canceller, and a Mueller-Muller timing detector with a
@@ -83,14 +85,14 @@ What is built and tested:
 
 Back to back, both chips train from IDLE through the export handshake to
 DATA on the short loop in step with the model, also with a lost export
-frame, and a rate change at one DATA index keeps every decoded beat equal
-to the model's. On the short loop at 3 bits per symbol the link carries
-data on every pair, in the model (`make b2b-model`) and in the design
-(`b2b_data_short`), once the reference tap gives the unit cursor that the
-far end's precoder assumes. The decision-driven echo update is normalized
-by the power of the filtered symbols. The timing loop still moves the
-sampling phase after echo training and settles at a poor phase, and on the
-long loop the design and the model part at symbol 65. `doc/known_issues.rst`
+frame or marker and with one chip started late, a rate change at one DATA
+index keeps every decoded beat equal to the model's, and one pair can
+change rate, swap its shaper bank or be reset while the others stay in
+DATA. On every loop the design equals the fixed-point model in every
+compared value and the model's decoder in every beat. The link carries data
+at 3 bits per symbol on the short loop only: the medium and long loops do
+not keep a good sampling phase, and 5 and 6 bits need a more accurate
+precoder than the receiver gives. `doc/known_issues.rst`
 lists everything that is missing or weak.
 
 ## Using it
@@ -132,7 +134,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
-| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.4 dB, no payload beat wrong on 8 pairs, 17 beats differ from the model's decoder (feedback hold not yet in the RTL) | within 0.5 dB, equal | `make b2b-model`, `make test` (`b2b_data_short`) |
+| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.02 dB and equal to the model's decoder on every pair, no payload beat wrong on 7 of 8 pairs | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 163 passed, 0 failed, 19 runs of 16 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 4 proved equivalent, 2 proofs stopped at the 900 s limit and counted as failed, 0 waived | every row killed or proved, at most two waived | `make mutants` |
