@@ -101,28 +101,31 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -1.78 ns worst setup      Measured by ``make synth`` (1,148,074
-full design                     slack by the synthesis    cells) on the design before the
-                                estimate; -1.31 ns on the monitors' power update was split and
-                                design before the         the DC shift was copied into the
-                                decision unit and         receive unit. All ten worst paths of
-                                sequencer joined          that run were the monitors' power
-                                                          update and the DC update from the
-                                                          register file, both since mended.
-                                                          Three rounds of pipelining were
-                                                          made: operand registers in front of
-                                                          every multiply, carry-save rows
-                                                          across the first multiply stage and
-                                                          slot strobes from flops decoded one
-                                                          slot ahead; then the monitors' power
+96 MHz at the slow corner,      -2.12 ns worst setup      Measured by ``make synth`` on the
+full design                     slack by the synthesis    present design (1,158,110 cells).
+                                estimate; -1.31 ns on the The netlist's worst paths, each
+                                design before the         about 13.3 ns, are the feedback
+                                decision unit and         equalizer's sum (52 levels), the
+                                sequencer joined          first stage of the equalizer's
+                                                          pair-lane multipliers (53 levels)
+                                                          and the echo lane's accumulation
+                                                          (62 levels). Of the worst path,
+                                                          7.53 ns are cell delay and 5.82 ns
+                                                          the wire-load estimate. Without
+                                                          wire loads every path meets the
+                                                          clock by 1.56 ns or more. Three
+                                                          rounds of pipelining were made:
+                                                          operand registers in front of every
+                                                          multiply, carry-save rows across
+                                                          the first multiply stage and slot
+                                                          strobes from flops decoded one slot
+                                                          ahead; then the monitors' power
                                                           update in half-word additions, the
                                                           equalizer's step shift held one-hot
                                                           and its update multipliers split,
-                                                          and the reciprocal's corrections
-                                                          negated without a borrow chain. Unit
-                                                          runs of the equalizer, the step
-                                                          control and the monitor show the
-                                                          mended paths with positive slack.
+                                                          the reciprocal's corrections negated
+                                                          without a borrow chain and the DC
+                                                          shift copied next to its shifter.
                                                           Figures move by up to 0.9 ns between
                                                           runs of nearly the same design.
 Data-mode acceptance            Short loop, 3 bits: met   Slicer MSE within 0.5 dB of the
