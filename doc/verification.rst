@@ -1251,32 +1251,23 @@ wall-clock time, run by hand side by side. The echo canceller's miter failed
 the same check when it was run by hand, but that planted fault is not
 recorded.
 
-One run of ``make mutants JOBS=2`` over all 30 rows, on the RTL before the
-monitors' pipelined power update and the feedback equalizer's hold were
-merged, gave the results below. The runner reports 28 passed and 2 failed.
+One run of ``make ci`` on a clean checkout of the present design, through
+``.ci/run``, ran all 30 rows with the runner's proof limit of 1800 s. The
+runner reports 30 passed and 0 failed.
 
 ================================================ ===========================
 Result                                           Rows
 ================================================ ===========================
 Killed by the row's test                         24
-Proved equivalent                                4 (m021, m022, m024, m029)
-Proof stopped at the 900 s limit, counted failed 2 (m013, m017)
+Proved equivalent                                6 (m013, m017, m021, m022,
+                                                 m024, m029)
 Survived or waived                               0
 ================================================ ===========================
 
-The two proofs of the echo canceller's miter ran while the machine's load
-average stood at about 36 from other jobs, and each reached the runner's
-limit. Run by hand right after with the same proof scripts and mutated
-copies, side by side and without the limit, both ended with PASS after 671 s
-and 667 s of wall-clock time (478 s and 472 s of processor time). The table
-keeps the figures of the ``make mutants`` run.
-
-After that merge the rows m023 to m030 were run again by hand with the
-runner's own functions. m023 survived ``rx_decision_echo`` and is killed by
-``rx_snapshot_loops``, the other five test rows are killed by their tests,
-and the proofs of m024 and m029 end with PASS. The monitor's planted fault
-is still refuted at step 45. Rows m001 to m022 were not run again after the
-merge.
+The proofs of the echo canceller's miter (m013, m017) need about 670 s of
+wall-clock time on a loaded machine. An earlier run with a limit of 900 s
+stopped both while other jobs held the machine, which is why the limit is
+now 1800 s.
 
 Coverage
 --------

@@ -135,9 +135,9 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.02 dB and equal to the model's decoder on every pair, no payload beat wrong on 7 of 8 pairs | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
-| Test runs (top level, echo canceller and decoder units twice each, back to back once) | 163 passed, 0 failed, 19 runs of 16 listed known failures | all pass | `make test` |
+| Test runs (top level, echo canceller and decoder units twice each, back to back once) | 193 passed, 0 failed, 9 runs of 9 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
-| Mutants (30 rows) | 24 killed, 4 proved equivalent, 2 proofs stopped at the 900 s limit and counted as failed, 0 waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 96.8 % line, 96.8 % branch, 84 of 96 cover points (12 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
 | Cells, area, SRAM macros (full design) | 1,158,110 cells, 21.53 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 111,611 cells, 2.83 mm2, 27 macros | | `make synth` |
