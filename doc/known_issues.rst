@@ -144,9 +144,9 @@ Data-mode acceptance            Short loop, 3 bits: met   Slicer MSE within 0.5 
                                                           normalized decision-directed echo
                                                           step, and the feedback equalizer's
                                                           hold with the unit cursor.
-Use case 1, four pairs at       Not measured              ``b2b_uc1`` is written (2,000 DATA
-128-PAM for 40,000 symbols                                symbols in CI, 40,000 with
-                                                          ``+FULL``), but the link does not
+Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written (2,000 DATA
+128-PAM for 40,000 symbols      128-PAM; 768 products per symbols in CI, 40,000 with
+                                symbol (``make test``)    ``+FULL``), but the link does not
                                                           carry data at 128-PAM. The model's
                                                           DATA error on the short loop is
                                                           -27.7 to -35.0 dB, where the code
