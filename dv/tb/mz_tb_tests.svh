@@ -11,6 +11,8 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_apb_regs apb_regs;
   mz_tb_dac_underflow_align dac_underflow_align;
   mz_tb_adc_fifo_errors adc_fifo_errors;
+  mz_tb_dac_fifo_full dac_fifo_full;
+  mz_tb_conv_flag_edges conv_flag_edges;
   mz_tb_ec_erle ec_erle;
   mz_tb_ec_silent_p_zero ec_silent_p_zero;
   mz_tb_ec_leak_edges ec_leak_edges;
@@ -74,6 +76,14 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "adc_fifo_errors": begin
       adc_fifo_errors = new(env);
       return adc_fifo_errors;
+    end
+    "dac_fifo_full": begin
+      dac_fifo_full = new(env);
+      return dac_fifo_full;
+    end
+    "conv_flag_edges": begin
+      conv_flag_edges = new(env);
+      return conv_flag_edges;
     end
     "ec_erle_short": begin
       ec_erle = new(name, env, "short", 'h2000);
