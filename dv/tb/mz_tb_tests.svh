@@ -18,6 +18,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_ec_leak_edges ec_leak_edges;
   mz_tb_ec_counters ec_counters;
   mz_tb_ec_window ec_window;
+  mz_tb_ec_saturation_irq ec_saturation_irq;
   mz_tb_pll_ref_failover pll_ref_failover;
   mz_tb_seq_silence seq_silence;
   mz_tb_seq_slave_onset seq_slave_onset;
@@ -118,6 +119,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "ec_window": begin
       ec_window = new(env);
       return ec_window;
+    end
+    "ec_saturation_irq": begin
+      ec_saturation_irq = new(env);
+      return ec_saturation_irq;
     end
     "pll_ref_failover": begin
       pll_ref_failover = new(env);

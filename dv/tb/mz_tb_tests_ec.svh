@@ -554,3 +554,151 @@ class mz_tb_ec_window extends mz_tb_ec_test;
     for (int r = 0; r < TB_PAIRS; r++) check_compared(r, 500);
   endtask
 endclass
+
+localparam int EC_COEF_MAX = 2 ** (EC_COEF_W - 1) - 1;
+localparam int EC_ROW_TAPS = EC_TAPS / TB_LANES;
+localparam int EC_ROW_STRIDE = 6;
+localparam int EC_RAIL_PAIRS = 2;
+localparam int EC_SAT_FIRST_SLOT = EC_LOAD_SLOT;
+localparam int EC_SAT_WAIT_FRAMES = 100;
+
+// Echo coefficients at the rails on pairs 0 and 1, so that the estimates, the
+// lane sums and the updates saturate. Pairs 2 and 3 train on the test loop as
+// usual and must not saturate.
+class mz_tb_ec_saturation_irq extends mz_tb_ec_test;
+  function new(mz_tb_env env);
+    super.new("ec_saturation_irq", env);
+    budget = 2000 * TB_SLOTS + 600000;
+  endfunction
+
+  // Write every coefficient at either rail. Rows six apart let each write
+  // ride on the next row read, so the 768 writes take about 100 frames.
+  task load_rails(int p);
+    mz_tb_apb_req req;
+    for (int lane = 0; lane < TB_LANES; lane++) begin
+      for (int first = 0; first < EC_ROW_STRIDE; first++) begin
+        for (int row = first; row < TB_SLOTS; row += EC_ROW_STRIDE) begin
+          int index = (row / EC_ROW_TAPS) * EC_TAPS + (row % EC_ROW_TAPS) * TB_LANES + lane;
+          int value = $urandom_range(1, 0) ? EC_COEF_MAX : -EC_COEF_MAX - 1;
+          req =
+              make_req(1, pair_addr(p, WIN_EC + 4 * index), {6'($urandom()), 26'(value)}, 4'hF, 0);
+          xfer(req);
+          check(!req.err, $sformatf("pair %0d: echo write of index %0d with PSLVERR", p, index));
+        end
+      end
+    end
+  endtask
+
+  function mz_tb_pass_rec_t pass_rec(int p, longint unsigned pass);
+    mz_tb_rx_ref rx = env.pairs[p].rx;
+    if (rx.rec.exists(pass)) return rx.rec[pass];
+    return '{default: 0};
+  endfunction
+
+  // Whether the counts loaded after a pass raise the register read at offset
+  function bit raises(int p, int unsigned offset, longint unsigned pass);
+    mz_tb_pass_rec_t now = pass_rec(p, pass);
+    mz_tb_pass_rec_t last = pass_rec(p, pass - 1);
+    bit acc = now.acc_total != last.acc_total;
+    bit coef = now.coef_total != last.coef_total;
+    case (offset)
+      REG_CNT_EC_ACC_SAT: return acc;
+      REG_CNT_EC_COEF_SAT: return coef;
+      default: return acc || coef;
+    endcase
+  endfunction
+
+  // Wait for a pass whose saturation counts raise the register, then read it
+  // in a given slot of the next frame. The flag is cleared in every frame of
+  // the wait, so that only that pass can set it.
+  task read_at_saturation(int p, int unsigned offset, int slot, string what);
+    longint unsigned pass = 0;
+    logic [31:0] expected;
+    logic [31:0] mask = '1;
+    mz_tb_pass_rec_t rec;
+
+    for (int i = 0; i < EC_SAT_WAIT_FRAMES && pass == 0; i++) begin
+      if (offset == REG_IRQ_STATUS) begin
+        to_slot(20);
+        write_ok(pair_addr(p, REG_IRQ_STATUS), 1 << IRQ_SATURATION);
+      end
+      frames(1);
+      if (raises(p, offset, env.frame - 1)) pass = env.frame - 1;
+    end
+    if (pass == 0) begin
+      tb_error($sformatf("pair %0d: no pass raised %s in %0d frames", p, what, EC_SAT_WAIT_FRAMES));
+      return;
+    end
+
+    rec = pass_rec(p, slot >= EC_SAT_FIRST_SLOT ? pass : pass - 1);
+    case (offset)
+      REG_CNT_EC_ACC_SAT:  expected = rec.acc_total;
+      REG_CNT_EC_COEF_SAT: expected = rec.coef_total;
+      default: begin
+        expected = slot >= EC_SAT_FIRST_SLOT ? 1 << IRQ_SATURATION : 0;
+        mask = 1 << IRQ_SATURATION;
+      end
+    endcase
+    read_expect_at(pass + 1, slot, pair_addr(p, offset), expected, mask, $sformatf(
+                   "pair %0d %s after pass %0d", p, what, pass));
+  endtask
+
+  task body();
+    mz_tb_pass_rec_t rec;
+    logic [31:0] data;
+    longint unsigned frame;
+    int slot;
+
+    ec_start("short");
+    for (int p = 0; p < TB_PAIRS; p++) configure(p, RX_GAIN_RESET);
+    for (int p = 0; p < EC_RAIL_PAIRS; p++) begin
+      tb_info($sformatf("pair %0d: echo coefficients at the rails", p));
+      load_rails(p);
+    end
+    frames(2);
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      read_expect(pair_addr(p, REG_IRQ_STATUS), 0, 1 << IRQ_SATURATION);
+      check_counter(p, REG_CNT_EC_ACC_SAT, 0, "CNT_EC_ACC_SAT");
+      check_counter(p, REG_CNT_EC_COEF_SAT, 0, "CNT_EC_COEF_SAT");
+    end
+
+    // The estimates saturate from the first training symbol on, the
+    // coefficients once the hold has ended
+    enter_all(ST_ECHO_TRAIN);
+    tb_info($sformatf("ECHO_TRAIN from frame %0d", state_frame[0]));
+    rec = pass_rec(0, env.frame - 1);
+    check(rec.acc_total == 0 && rec.coef_total == 0, $sformatf(
+          "pair 0: the model saturates in pass %0d, before any training symbol", env.frame - 1));
+    read_at_saturation(0, REG_IRQ_STATUS, EC_SAT_FIRST_SLOT - 1, "SATURATION");
+    read_at_saturation(0, REG_IRQ_STATUS, EC_SAT_FIRST_SLOT, "SATURATION");
+    read_at_saturation(1, REG_IRQ_STATUS, EC_SAT_FIRST_SLOT, "SATURATION");
+    read_at_saturation(0, REG_CNT_EC_ACC_SAT, EC_SAT_FIRST_SLOT - 1, "CNT_EC_ACC_SAT");
+    read_at_saturation(0, REG_CNT_EC_ACC_SAT, EC_SAT_FIRST_SLOT, "CNT_EC_ACC_SAT");
+    run_polled(EC_HOLD, 50);
+    read_at_saturation(0, REG_CNT_EC_COEF_SAT, EC_SAT_FIRST_SLOT - 1, "CNT_EC_COEF_SAT");
+    read_at_saturation(0, REG_CNT_EC_COEF_SAT, EC_SAT_FIRST_SLOT, "CNT_EC_COEF_SAT");
+    read_at_saturation(1, REG_CNT_EC_COEF_SAT, EC_SAT_FIRST_SLOT, "CNT_EC_COEF_SAT");
+    run_polled(300, 37);
+
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      read_at(pair_addr(p, REG_CNT_EC_COEF_SAT), data, frame, slot);
+      rec = pass_rec(p, slot >= EC_LOAD_SLOT ? frame - 1 : frame - 2);
+      tb_info($sformatf(
+              "pair %0d: CNT_EC_ACC_SAT %0d, CNT_EC_COEF_SAT %0d in the model",
+              p,
+              rec.acc_total,
+              rec.coef_total
+              ));
+      if (p < EC_RAIL_PAIRS) begin
+        check(rec.acc_total != 0 && rec.coef_total != 0, $sformatf(
+              "pair %0d: the model counts no accumulator or no coefficient saturation", p));
+        read_expect(pair_addr(p, REG_IRQ_STATUS), 1 << IRQ_SATURATION, 1 << IRQ_SATURATION);
+      end else begin
+        check(data == 0 && rec.acc_total == 0 && rec.coef_total == 0, $sformatf(
+              "pair %0d: saturation counted on the test loop", p));
+        read_expect(pair_addr(p, REG_IRQ_STATUS), 0, 1 << IRQ_SATURATION);
+      end
+      check_compared(p, EC_HOLD + 400);
+    end
+  endtask
+endclass
