@@ -39,6 +39,33 @@ localparam int TB_SWEEP_STEP = 8;
 localparam int TB_NOISE_BAND = 16;
 localparam int TB_NOISE_BANDS = TB_NOISE_MAX / TB_NOISE_BAND;
 
+// Start path of vit_start, from mz_viterbi_start_path.py: the subsets of the
+// first 17 symbols of a path from state 5, sent on their points. Every path
+// from state 0 then costs 14304, which is below the start metric of the other
+// states, so the best metric after symbol 16 is 14304 at every rate. A decoder
+// that starts the other states below 14304 shows a smaller best metric.
+localparam int TB_START_SYMBOLS = 17;
+localparam int TB_START_SUBSETS[TB_START_SYMBOLS] = '{
+    1,
+    1,
+    0,
+    2,
+    1,
+    3,
+    3,
+    0,
+    2,
+    1,
+    1,
+    1,
+    1,
+    0,
+    1,
+    0,
+    1
+};
+localparam int TB_START_BEST = 14304;
+
 typedef enum int {
   Y_CODED,
   Y_HOLD,
@@ -104,6 +131,8 @@ class mz_viterbi_tb_env;
   int slaves;
   longint growth_latency;
   int noise_symbols[int];
+  int start_paths;
+  int start_growth;
   int band_symbols[TB_NOISE_BANDS];
   int sweeps;
 
@@ -131,6 +160,7 @@ class mz_viterbi_tb_env;
   int gap_max;
   int regime_min;
   int regime_max;
+  bit start_path;
 
   // Stream in progress
   int streams_started;
@@ -218,6 +248,7 @@ class mz_viterbi_tb_env;
     gap_max = 4;
     regime_min = 30;
     regime_max = 300;
+    start_path = 0;
     case (test_name)
       "vit_random": begin
       end
@@ -257,6 +288,15 @@ class mz_viterbi_tb_env;
         noise_mode = NOISE_SWEEP;
         regime_min = 40;
         regime_max = 80;
+      end
+      "vit_start": begin
+        streams_total = 24;
+        length_min = 60;
+        length_max = 300;
+        noise_levels = '{0, 0, 2, 8, 32};
+        regime_min = 10;
+        regime_max = 80;
+        start_path = 1;
       end
       "vit_clear": begin
         streams_total = 60;
@@ -545,10 +585,15 @@ class mz_viterbi_tb_env;
     tx_step(int'(ST_DATA), rate, payload);
     level = mz_model_tx_level(TB_TX_PAIR) <<< TB_LEVEL_SHIFT;
     y = draw_y(level, rate);
+    if (start_path && index < TB_START_SYMBOLS) begin
+      y = level_of(TB_START_SUBSETS[index], rate);
+      clamped = 0;
+    end
     rate_of[index] = rate;
     payload_of[index] = payload;
     clean_of[index] = y_mode == Y_CODED && noise <= TB_CLEAN_PEAK && !clamped &&
-        !(offset_start && index < TB_OFFSET_UNCLEAN);
+        !(offset_start && index < TB_OFFSET_UNCLEAN) &&
+        !(start_path && index < TB_START_SYMBOLS + TB_OFFSET_UNCLEAN);
 
     mz_model_vit_symbol(TB_RX_PAIR, y, rate, index == 0, far_master, beat_valid, beat, beat_bits,
                         growth);
@@ -556,6 +601,22 @@ class mz_viterbi_tb_env;
     acs_ties += ties;
     if (best_ties > 0) best_tie_symbols++;
     growth_sum += growth;
+
+    // Best metric at the end of the start path, as the sum of the growths
+    if (start_path && index < TB_START_SYMBOLS) begin
+      if (index == 0) start_growth = 0;
+      start_growth = (start_growth + growth) % TB_PM_WRAP;
+      if (index == TB_START_SYMBOLS - 1) begin
+        start_paths++;
+        if (start_growth != TB_START_BEST)
+          fail($sformatf(
+               "stream %0d: the model's best metric after the start path is %0d, expected %0d",
+               stream_id,
+               start_growth,
+               TB_START_BEST
+               ));
+      end
+    end
     g = '{cycle: cycle, stream: stream_id, index: index, growth: growth};
     growth_q.push_back(g);
     if (index == 0) growth_maybe.delete();
@@ -706,6 +767,12 @@ class mz_viterbi_tb_env;
         "[vit_tb] %0d symbols in %0d streams (%0d with no beat), far end master %0d, slave %0d",
         symbols_sent, streams_started, short_streams, masters, slaves);
     $display("[vit_tb] %0d streams started with the far end's coder running", offset_starts);
+    if (start_path)
+      $display(
+          "[vit_tb] %0d streams started on the start path, best metric %0d after it",
+          start_paths,
+          TB_START_BEST
+      );
     $display("[vit_tb] %0d beats checked, at 3 to 6 bits: %0d %0d %0d %0d", beats_checked,
              beats_per_rate[0], beats_per_rate[1], beats_per_rate[2], beats_per_rate[3]);
     $display("[vit_tb] beats also checked against the payload, at 3 to 6 bits: %0d %0d %0d %0d",
@@ -784,6 +851,11 @@ class mz_viterbi_tb_env;
                  "noise peak %0d swept over %0d symbols, %0d needed", level, swept, 2 * regime_min
                  ));
         end
+      end
+      "vit_start": begin
+        if (start_paths != streams_total)
+          fail($sformatf("%0d of %0d streams ran the start path", start_paths, streams_total));
+        if (masters == 0 || slaves == 0) fail("both far-end roles are needed");
       end
       "vit_clear": begin
         if (clears_discarding < 10)
