@@ -177,13 +177,8 @@ Cover point                              Reason
                                          DUPLEX_TRAIN.
 ``seq_cover.c_dfe_export_fail``,         No test runs into the export timeout.
 ``seq_cover.c_switchover_fail``
-``ctl_cover.c_irq_saturation``           No top-level test saturates the echo canceller.
-                                         The unit testbench reaches both rails of the
-                                         estimate (``ec_saturation``).
 ``ctl_cover.c_commit_with_reset``        The specification leaves the outcome of a command
                                          to a pair in reset open, so the tests avoid it.
-``dac_fifo_cover.c_full``                No test holds the DAC strobes back long enough to
-                                         fill the DAC FIFO.
 ======================================== ==================================================
 
 Weaknesses found
@@ -466,10 +461,14 @@ Top-level testbench
 - No APB read can complete in the cycle after a write, so the register
   changes that the interface specification places at *t* + 1 after a write
   are seen only from *t* + 2.
-- No top-level test reaches an echo saturation, so
-  ``IRQ_STATUS.SATURATION`` is checked only as zero. ``ADC_OVER``,
-  ``ADC_UNDER`` and ``DAC_UNDER`` are checked through ``irq_o`` and reads at
-  random slots, not by reads placed at their edges.
+- The testbench's APB master completes a read at most every third cycle,
+  so the read in the cycle of an event and the read in the cycle after it
+  (``ec_saturation_irq``, ``conv_flag_edges``, ``dac_fifo_full``) are made
+  on two events of the same kind.
+- ``ec_saturation_irq`` saturates the echo canceller only through
+  coefficients written at the rails. The test loops keep the sum of the
+  coefficients below 2, and no test drives saturation through the
+  adaptation alone.
 - The decision scoreboard reports a pulse that the design gives and the
   model does not only when the model next gives a pulse of the same kind.
   Export events that the model never gives, as in every single-chip test,
@@ -488,8 +487,11 @@ Top-level testbench
 - The transmitter checker's assertions on the acknowledge pulse, the export
   bank load and the deframer write see real cases only in the back-to-back
   startup tests.
-- The trellis decoder's unit tests do not see a start metric of 16000 in
-  place of 16256. The model's self-test checks the start values.
+- The trellis decoder's unit tests see a wrong start metric only at
+  14,304 or below (``vit_start``). A value above it changed no output in
+  the searches, so it can be found only by reading the path metrics, which
+  the decoder's ports do not show. The model's self-test checks the model's
+  start values.
 
 Design
 

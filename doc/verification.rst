@@ -363,6 +363,21 @@ Test                         What it checks                                     
                              level. Counters and flags against the reference,           reset
                              ``irq_o``, W1C. Doubled strobes during a pair reset raise
                              nothing.
+``dac_fifo_full``            Five DAC strobes held back on one pair, twice, so that the DAC FIFO full rule, ``DAC_UNDER`` on a
+                             FIFO holds eight samples and the last shaper write of the  full write, cycle of the flag and the
+                             frame after finds it full. That sample is lost, and the 15 count
+                             samples after the fill must follow the model's samples in
+                             order without it. ``DAC_UNDER`` read in slot 31 (clear)
+                             and slot 32 (set) of the full write, ``CNT_DAC_UNDER``
+                             before and after it, and ``irq_o``. Extra strobes bring
+                             the FIFO back to its level.
+``conv_flag_edges``          One pair without strobe jitter: an extra DAC strobe that   Cycle of ``ADC_OVER``, ``ADC_UNDER`` and
+                             finds the FIFO empty, ADC strobes held back until a drain  ``DAC_UNDER``
+                             finds it empty, and extra ADC strobes until one finds it
+                             full. Each flag is cleared before its event and read once
+                             in the cycle of the event (clear) and once in the cycle
+                             after it (set). Counters against the reference, the other
+                             pairs clean.
 ``ec_erle_short``            All four pairs in manual ECHO_TRAIN on the short loop's    Echo canceller, NLMS step control and
                              echo path with noise, 30,000 training symbols. Every       gears, front end, bit-exact at every
                              observation point and register compared with the model.    symbol. ERLE target
@@ -395,6 +410,14 @@ Test                         What it checks                                     
                              pair. An access right after a pair reset request completes
                              at once with PSLVERR, and reads after the reset return
                              zero.
+``ec_saturation_irq``        Every echo coefficient of pairs 0 and 1 written at either  Estimate, lane and coefficient
+                             rail in IDLE, then about 700 ECHO_TRAIN symbols on the     saturation, ``SATURATION`` and the
+                             short loop's echo path, compared with the model at every   saturation counters at their load edge
+                             symbol. ``IRQ_STATUS.SATURATION`` read in slot 4 (clear)
+                             and slot 5 (set) of the frame after a saturating pass, and
+                             ``CNT_EC_ACC_SAT`` and ``CNT_EC_COEF_SAT`` in the same two
+                             slots. Fails unless the model counts both kinds on pairs 0
+                             and 1 and none on pairs 2 and 3.
 ``rx_decision_echo``         All four pairs on the short loop's echo path in manual     Equalizer, timing loop, training and
                              ECHO_TRAIN for 6,000 symbols, DUPLEX_TRAIN for 3,000 and   data-mode slicers, trellis decoder,
                              DATA for 3,000 at 3 to 6 bits. With no far end, the        receive FIFO, phase word, FFE and DFE
@@ -1056,10 +1079,31 @@ Test                             What it checks
 ``vit_noise_b6``                 peak swept from 0 to 8h in steps of h/2 and over again. At
                                  least 5,000 beats, none at another rate, a payload check,
                                  and at least 80 symbols at each step of the sweep.
+``vit_start``                    24 streams of 60 to 300 symbols, each after a clear. The
+                                 first 17 symbols of every stream lie on the subset points of
+                                 a path from state 5, on which every path from state 0 costs
+                                 14,304. The model's best metric after them must be 14,304 at
+                                 every rate, and the design's growths and beats must follow
+                                 the model's.
 ================================ =============================================================
 
-A start metric of 16000 in place of 16256 is not seen by these tests. The
-exact start values are checked by the model's self-test only.
+The path of ``vit_start`` comes from
+``dv/unit/viterbi/mz_viterbi_start_path.py``, which applies the trellis and
+branch-metric rules of the receiver specification to every path from the other
+states, sent on its subset points, and keeps those that every path from state
+0 misses by most. On this path the start metric of 16,256 is all that keeps
+the path from state 5 from winning, so a decoder that starts the other states
+at 14,304 or less gives other growths and beats. Run with a copy of the model
+whose start rule was changed, ``vit_start`` fails for start metrics of 0,
+8,128, 12,000, 14,000, 14,303 and 14,304, for state 15 favoured in place of
+state 0, for metrics kept across a clear and for 65,535, and passes for
+14,305, 15,000, 16,255, 16,257 and 16,384. Of the other tests, run on their
+first seeds, ``vit_random``, ``vit_ties``, ``vit_wrap`` and ``vit_noise_b3``
+miss 8,128, and all of them miss 15,000, 16,255, 16,257 and 16,384. Searches
+of up to 3,000 paths over 30 symbols find no path that every path from state 0
+misses by more than 14,304, so a start metric above that value may change no
+output of the decoder. Such a value can be seen only in the path metrics,
+which the decoder's ports do not show.
 
 Formal proofs
 -------------
@@ -1410,15 +1454,15 @@ Point                                     What it is                            
 ``ctl_cover.c_rx_rate_5``                 Receive data mode at 5 bits per symbol                              ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 12 more
 ``ctl_cover.c_tx_rate_6``                 Transmit DATA at 6 bits per symbol                                  ``dac_underflow_align``, ``fifo_rate_offset``, ``los_ref_move`` and 11 more
 ``ctl_cover.c_rx_rate_6``                 Receive data mode at 6 bits per symbol                              ``dac_underflow_align``, ``los_ref_move``, ``pll_ref_failover`` and 8 more
-``ctl_cover.c_irq_adc_over``              ``IRQ_STATUS.ADC_OVER`` raised                                      ``adc_fifo_errors``, ``fifo_rate_offset``
-``ctl_cover.c_irq_adc_under``             ``IRQ_STATUS.ADC_UNDER`` raised                                     ``adc_fifo_errors``
-``ctl_cover.c_irq_dac_under``             ``IRQ_STATUS.DAC_UNDER`` raised                                     ``dac_underflow_align``, ``fifo_rate_offset``
+``ctl_cover.c_irq_adc_over``              ``IRQ_STATUS.ADC_OVER`` raised                                      ``adc_fifo_errors``, ``conv_flag_edges``, ``fifo_rate_offset``
+``ctl_cover.c_irq_adc_under``             ``IRQ_STATUS.ADC_UNDER`` raised                                     ``adc_fifo_errors``, ``conv_flag_edges``
+``ctl_cover.c_irq_dac_under``             ``IRQ_STATUS.DAC_UNDER`` raised                                     ``conv_flag_edges``, ``dac_fifo_full``, ``dac_underflow_align`` and 1 more
 ``ctl_cover.c_irq_tx_underrun``           ``IRQ_STATUS.TX_UNDERRUN`` raised                                   ``tx_underrun``
 ``ctl_cover.c_irq_rx_overrun``            ``IRQ_STATUS.RX_OVERRUN`` raised                                    ``rx_payload_backpressure``
 ``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_silence``
 ``ctl_cover.c_irq_signal_lost``           ``IRQ_STATUS.SIGNAL_LOST`` raised                                   ``los_ref_move``
 ``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
-``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    Not reached (known issue)
+``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    ``ec_saturation_irq``
 ``ctl_cover.c_irq_out``                   ``irq_o`` asserted                                                  ``adc_fifo_errors``, ``dac_underflow_align``, ``fifo_rate_offset`` and 5 more
 ``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``reset_mid_traffic``
 ``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               Not reached (known issue)
@@ -1436,7 +1480,7 @@ Point                                     What it is                            
 ``snapshot_cover.c_request_in_force``     ``SNAP_REQ`` while a snapshot is in force                           ``snap_reads``
 ``snapshot_cover.c_reset_in_force``       A pair reset while a snapshot is in force                           ``snap_reads``
 ``snapshot_cover.c_reset_with_request``   A pair reset while a request waits for the boundary                 ``snap_reads``
-``dac_fifo_cover.c_full``                 DAC FIFO full                                                       Not reached (known issue)
+``dac_fifo_cover.c_full``                 DAC FIFO full                                                       ``dac_fifo_full``
 ``dac_fifo_cover.c_empty``                DAC FIFO empty after its start                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 23 more
 ``adc_fifo_cover.c_full``                 ADC FIFO full                                                       ``adc_fifo_errors``, ``fifo_rate_offset``
 ``adc_fifo_cover.c_empty``                ADC FIFO empty after its start                                      ``adc_fifo_errors``
@@ -1444,8 +1488,8 @@ Point                                     What it is                            
 ``rx_fifo_cover.c_empty``                 Receive payload FIFO empty after its start                          ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 23 more
 ``ec_cover.c_estimate_top``               Echo estimate saturated at the top rail                             ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
 ``ec_cover.c_estimate_bottom``            Echo estimate saturated at the bottom rail                          ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
-``ec_cover.c_lane_sum_saturated``         A lane accumulator saturates                                        ``ec_saturation``
-``ec_cover.c_coef_saturated``             A coefficient update saturates                                      ``ec_apb_every_slot``, ``ec_random``, ``ec_saturation``
+``ec_cover.c_lane_sum_saturated``         A lane accumulator saturates                                        ``ec_saturation``, ``ec_saturation_irq``
+``ec_cover.c_coef_saturated``             A coefficient update saturates                                      ``ec_apb_every_slot``, ``ec_random``, ``ec_saturation`` and 1 more
 ``ec_cover.c_reset_overtakes_access``     A pair reset overtakes an echo window access that waits for its row ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing``
 ``ec_cover.c_access_refused_in_reset``    An echo window access refused in a pair reset                       ``ec_apb_every_slot``, ``ec_random``, ``ec_reset_clearing`` and 1 more
 ``precoder_cover.c_wrap_down``            Precoder sum above +1.0, wrapped down                               ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 11 more
