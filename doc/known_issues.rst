@@ -152,7 +152,7 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           -27.7 to -35.0 dB, where the code
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
-Every cover point hit           84 of 96, the rest listed ``make coverage`` (96.8 % of
+Every cover point hit           86 of 96, the rest listed ``make coverage`` (97.3 % of
                                 under Cover points not    lines and 96.8 % of branches, both
                                 reached                   above their 90 % target)
 =============================== ========================= ===================================

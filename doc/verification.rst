@@ -1374,9 +1374,9 @@ Back to back      None                                                      Each
 
 The figures below were measured by ``make coverage JOBS=2`` on a shared
 machine that other jobs loaded, so each step takes longer than it will in
-CI. The whole target took about 14 minutes. Building Verilator's top-level
-image is the largest step, and the longest runs are ``rx_decision_echo``
-(180 s) and ``tx_pam_all`` (144 s). The target was not timed with
+CI. The whole target took about 27 minutes. Building Verilator's top-level
+image is the largest step, and the longest runs are ``tx_pam_all``
+(302 s) and ``rx_decision_echo`` (293 s). The target was not timed with
 ``JOBS=8`` on an idle machine. There the runs should take little more than
 the longest run, and the build a few minutes, so coverage is expected to add
 about 5 to 10 minutes to the 28 minutes of ``make ci``.
@@ -1384,9 +1384,9 @@ about 5 to 10 minutes to the 28 minutes of ``make ci``.
 ================= ============== ========================== ===============
 Testbench         Build          Runs                       Run time
 ================= ============== ========================== ===============
-Top level         282 s          27, all passed             470 s
-Echo canceller    36 s           4, all passed              5 s
-Viterbi decoder   27 s           5, all passed              5 s
+Top level         376 s          30, all passed             930 s
+Echo canceller    138 s          4, all passed              9 s
+Viterbi decoder   69 s           6, all passed              21 s
 ================= ============== ========================== ===============
 
 Results
@@ -1395,14 +1395,14 @@ Results
 ====================== ===================================== ======== =================
 Figure                 Result                                Target   Measured by
 ====================== ===================================== ======== =================
-Lines of the RTL       96.8 % (1,153 of 1,191)               90 %     ``make coverage``
-Branches of the RTL    96.8 % (1,003 of 1,036)               90 %     ``make coverage``
-Cover points           84 of 96 hit, 12 listed as not        all hit  ``make coverage``
+Lines of the RTL       97.3 % (1,163 of 1,195)               90 %     ``make coverage``
+Branches of the RTL    96.8 % (1,007 of 1,040)               90 %     ``make coverage``
+Cover points           86 of 96 hit, 10 listed as not        all hit  ``make coverage``
                        reached
 ====================== ===================================== ======== =================
 
 Counted per instance, as ``verilator_coverage`` counts, the figures are
-97.1 % of lines and 96.4 % of branches. The exclusions remove 14 points.
+97.7 % of lines and 96.8 % of branches. The exclusions remove 14 points.
 The missed lines and branches lie mostly in the export receiver and the
 sequencer's export states, which need a far end, and in the saturation arms
 of the receiver, the equalizers and the timing loop. The report lists each
