@@ -54,6 +54,7 @@ export TB_SOURCES TEST_TIMEOUT RANDOM_START_DEFINES
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include formal/formal.mk
 include dv/mutants/proofs/proofs.mk
 
