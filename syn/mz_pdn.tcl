@@ -22,9 +22,10 @@ add_pdn_connect -grid core_grid -layers {Metal1 TopMetal1}
 add_pdn_connect -grid core_grid -layers {TopMetal1 TopMetal2}
 
 # Cross the Metal4 supply pins of each macro with Metal5 stripes.
-# The pins end 47 um up the macro, so the stripes stay in its lower part.
+# VDD! ends 47 um up the macro and VDDARRAY! starts at 53 um, so the stripes
+# must run over the whole height to reach both.
 define_pdn_grid -name sram_grid -voltage_domains CORE -macro -cells RM_IHPSG13_2P_64x32_c2 \
   -halo 1.0 -grid_over_boundary
-add_pdn_stripe -grid sram_grid -layer Metal5 -width 2.0 -pitch 10.0 -offset 4.0 -number_of_straps 4
+add_pdn_stripe -grid sram_grid -layer Metal5 -width 2.0 -pitch 10.0 -offset 4.0
 add_pdn_connect -grid sram_grid -layers {Metal4 Metal5}
 add_pdn_connect -grid sram_grid -layers {Metal5 TopMetal1}

@@ -10,22 +10,22 @@ module mz_gls_reset_tb;
   localparam int unsigned CHECK_CYCLES = 256;
   localparam int unsigned CLK_HALF_PS = 5208;
 
-  logic                                clk_i = 1'b0;
-  logic                                rst_ni;
-  logic [    DATA_W-1:0]               apb_prdata_o;
-  logic                                apb_pready_o;
-  logic                                apb_pslverr_o;
-  logic                                irq_o;
-  logic [ NUM_PAIRS-1:0][SAMPLE_W-1:0] dac_data_o;
-  logic [ NUM_PAIRS-1:0][ PHASE_W-1:0] pll_phase_o;
-  logic [REF_PAIR_W-1:0]               pll_ref_pair_o;
-  logic                                pll_ref_hold_o;
-  logic [ NUM_PAIRS-1:0]               tx_payload_ready_o;
-  logic [ NUM_PAIRS-1:0][  BITS_W-1:0] tx_payload_bits_o;
-  logic [ NUM_PAIRS-1:0]               rx_payload_valid_o;
-  logic [ NUM_PAIRS-1:0][  BEAT_W-1:0] rx_payload_data_o;
-  logic [ NUM_PAIRS-1:0][  BITS_W-1:0] rx_payload_bits_o;
-  int unsigned                         errors = 0;
+  logic                                       clk_i = 1'b0;
+  logic                                       rst_ni;
+  logic        [    DATA_W-1:0]               apb_prdata_o;
+  logic                                       apb_pready_o;
+  logic                                       apb_pslverr_o;
+  logic                                       irq_o;
+  logic        [ NUM_PAIRS-1:0][SAMPLE_W-1:0] dac_data_o;
+  logic        [ NUM_PAIRS-1:0][ PHASE_W-1:0] pll_phase_o;
+  logic        [REF_PAIR_W-1:0]               pll_ref_pair_o;
+  logic                                       pll_ref_hold_o;
+  logic        [ NUM_PAIRS-1:0]               tx_payload_ready_o;
+  logic        [ NUM_PAIRS-1:0][  BITS_W-1:0] tx_payload_bits_o;
+  logic        [ NUM_PAIRS-1:0]               rx_payload_valid_o;
+  logic        [ NUM_PAIRS-1:0][  BEAT_W-1:0] rx_payload_data_o;
+  logic        [ NUM_PAIRS-1:0][  BITS_W-1:0] rx_payload_bits_o;
+  int unsigned                                errors = 0;
 
   always #(CLK_HALF_PS) clk_i = ~clk_i;
 
@@ -62,10 +62,12 @@ module mz_gls_reset_tb;
   );
 
   // Check one output for unknown bits
-  task automatic check_known(string name, logic [255:0] value, int unsigned width, int unsigned cycle);
+  task automatic check_known(string name, logic [255:0] value, int unsigned width,
+                             int unsigned cycle);
     if ($isunknown(value[width-1:0])) begin
       errors++;
-      if (errors <= 20) $display("ERROR: %s is unknown (%b) %0d cycles after reset", name, value[width-1:0], cycle);
+      if (errors <= 20)
+        $display("ERROR: %s is unknown (%b) %0d cycles after reset", name, value[width-1:0], cycle);
     end
   endtask
 
@@ -82,8 +84,9 @@ module mz_gls_reset_tb;
     check_known("rx_payload_valid_o", 256'(rx_payload_valid_o), NUM_PAIRS, cycle);
     check_known("rx_payload_bits_o", 256'(rx_payload_bits_o), $bits(rx_payload_bits_o), cycle);
     if (cycle == CHECK_CYCLES - 1) begin
-      $display("gls: data outputs unknown at the end: apb_prdata_o %0d, dac_data_o %0d, rx_payload_data_o %0d",
-               $isunknown(apb_prdata_o), $isunknown(dac_data_o), $isunknown(rx_payload_data_o));
+      $display(
+          "gls: data outputs unknown at the end: apb_prdata_o %0d, dac_data_o %0d, rx_payload_data_o %0d",
+          $isunknown(apb_prdata_o), $isunknown(dac_data_o), $isunknown(rx_payload_data_o));
     end
   endtask
 
