@@ -26,7 +26,8 @@ std_lib=$kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sram_lib=$kit/sg13g2_sram/lib/RM_IHPSG13_2P_64x32_c2_slow_1p08V_125C.lib
 tech_lef=$kit/sg13g2_stdcell/lef/sg13g2_tech.lef
 cell_models=$kit/sg13g2_stdcell/verilog/sg13g2_stdcell.v
-for file in "$std_lib" "$sram_lib" "$tech_lef" "$cell_models" rtl/mz_rtl.f rtl/mz_sim_models.f \
+cell_primitives=$kit/sg13g2_stdcell/verilog/sg13g2_udp.v
+for file in "$std_lib" "$sram_lib" "$tech_lef" "$cell_models" "$cell_primitives" rtl/mz_rtl.f rtl/mz_sim_models.f \
   dv/gls/mz_gls_reset_tb.sv; do
   [[ -f $file ]] || { echo "gls: $file not found"; exit 1; }
 done
@@ -52,7 +53,7 @@ echo "gls: synthesis took $((SECONDS - start)) s"
 echo "gls: running the reset check on the netlist"
 start=$SECONDS
 status=0
-timeout -k 10 "${GLS_TIMEOUT:-3600}" poppy sim rtl/mz_pkg.sv rtl/ctl/mz_ctl_pkg.sv "$cell_models" \
+timeout -k 10 "${GLS_TIMEOUT:-3600}" poppy sim rtl/mz_pkg.sv rtl/ctl/mz_ctl_pkg.sv "$cell_primitives" "$cell_models" \
   -f rtl/mz_sim_models.f "$out/mz_top.v" dv/gls/mz_gls_reset_tb.sv +define+MZ_GLS_PAIRS="$pairs" \
   -nospecify --top mz_gls_reset_tb --threads 1 > "$out/sim.log" 2>&1 || status=$?
 echo "gls: simulation ended with status $status after $((SECONDS - start)) s, log in $out/sim.log"
