@@ -6,7 +6,8 @@ set_clock_uncertainty -setup 0.30 [get_clocks clk_i]
 set_clock_uncertainty -hold 0.10 [get_clocks clk_i]
 set_clock_transition 0.15 [get_clocks clk_i]
 
-# Group the ports
+# Group the ports. The reset stays among the inputs, so its recovery and
+# removal checks are timed once the flow has buffered its tree.
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 

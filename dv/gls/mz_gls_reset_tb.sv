@@ -61,28 +61,27 @@ module mz_gls_reset_tb;
       .rx_payload_ready_i('0)
   );
 
-  // Check one output for unknown bits
-  task automatic check_known(string name, logic [255:0] value, int unsigned width,
-                             int unsigned cycle);
-    if ($isunknown(value[width-1:0])) begin
+  // Check one output for unknown bits. The cast pads the value with zeros.
+  task automatic check_known(string name, logic [255:0] value, int unsigned cycle);
+    if ($isunknown(value)) begin
       errors++;
       if (errors <= 20)
-        $display("ERROR: %s is unknown (%b) %0d cycles after reset", name, value[width-1:0], cycle);
+        $display("ERROR: %s is unknown (%0h) %0d cycles after reset", name, value, cycle);
     end
   endtask
 
   // Check the control outputs, and note unknown data outputs
   task automatic check_outputs(int unsigned cycle);
-    check_known("apb_pready_o", 256'(apb_pready_o), 1, cycle);
-    check_known("apb_pslverr_o", 256'(apb_pslverr_o), 1, cycle);
-    check_known("irq_o", 256'(irq_o), 1, cycle);
-    check_known("pll_phase_o", 256'(pll_phase_o), $bits(pll_phase_o), cycle);
-    check_known("pll_ref_pair_o", 256'(pll_ref_pair_o), $bits(pll_ref_pair_o), cycle);
-    check_known("pll_ref_hold_o", 256'(pll_ref_hold_o), 1, cycle);
-    check_known("tx_payload_ready_o", 256'(tx_payload_ready_o), NUM_PAIRS, cycle);
-    check_known("tx_payload_bits_o", 256'(tx_payload_bits_o), $bits(tx_payload_bits_o), cycle);
-    check_known("rx_payload_valid_o", 256'(rx_payload_valid_o), NUM_PAIRS, cycle);
-    check_known("rx_payload_bits_o", 256'(rx_payload_bits_o), $bits(rx_payload_bits_o), cycle);
+    check_known("apb_pready_o", 256'(apb_pready_o), cycle);
+    check_known("apb_pslverr_o", 256'(apb_pslverr_o), cycle);
+    check_known("irq_o", 256'(irq_o), cycle);
+    check_known("pll_phase_o", 256'(pll_phase_o), cycle);
+    check_known("pll_ref_pair_o", 256'(pll_ref_pair_o), cycle);
+    check_known("pll_ref_hold_o", 256'(pll_ref_hold_o), cycle);
+    check_known("tx_payload_ready_o", 256'(tx_payload_ready_o), cycle);
+    check_known("tx_payload_bits_o", 256'(tx_payload_bits_o), cycle);
+    check_known("rx_payload_valid_o", 256'(rx_payload_valid_o), cycle);
+    check_known("rx_payload_bits_o", 256'(rx_payload_bits_o), cycle);
     if (cycle == CHECK_CYCLES - 1) begin
       $display(
           "gls: data outputs unknown at the end: apb_prdata_o %0d, dac_data_o %0d, rx_payload_data_o %0d",
