@@ -231,19 +231,46 @@ and *t* + 2.
 ``CHIP_STATUS`` fields: bits 1:0 ``REF_IN_USE`` (the value on
 ``pll_ref_pair_o``), bit 2 ``REF_HOLD`` (the value on ``pll_ref_hold_o``).
 
-Reference selection. The reference pair is usable while it is in a state
-whose timing loop runs (FAR_TRAIN on a slave, and every later state up to
-DATA). On a master chip ``pll_ref_hold_o`` is low and the reference is
-``REF_PAIR``. On a slave chip the reference in use is ``REF_PAIR`` while that
-pair is usable. When the pair in use stops being usable (a pair reset, FAIL,
-or loss of the far-end signal), ``pll_ref_hold_o`` is raised at once. If
-``REF_AUTO`` is set, the reference moves at the next frame boundary to the
-lowest-numbered pair in DATA, and hold is released one frame later. If no
-pair is in DATA, hold stays high until ``REF_PAIR`` or some pair in DATA is
-usable again. The reference returns to ``REF_PAIR`` only when that pair
-reaches DATA again, at the frame boundary that ends its first frame in DATA.
-Every move and return takes place at a frame boundary and is decided on the
-states that the pairs have in slot 47 of the frame that ends there.
+Reference selection. A pair is usable as the timing reference while it is
+in a state whose timing loop runs (FAR_TRAIN on a slave, and every later
+state up to DATA) and not in reset. On a master chip ``pll_ref_hold_o`` is
+low and the reference is ``REF_PAIR``. On a slave chip the reference in use
+is ``REF_PAIR`` while that pair is usable. When the pair in use stops being
+usable (a pair reset, FAIL, loss of the far-end signal, or the slave's
+ECHO_TRAIN), ``pll_ref_hold_o`` is raised at once. With ``REF_AUTO`` set,
+the reference then moves at the next frame boundary, and hold is released
+at the boundary one frame after the move. With ``REF_AUTO`` clear the
+reference moves only to ``REF_PAIR``, so hold stays high until ``REF_PAIR``
+is usable again.
+
+Every move and return is decided at a frame boundary. A pair is a candidate
+at a boundary when it is usable in slot 47 of the frame that ends there and
+still usable after the boundary. A pair whose ``RESET`` write completes in
+slot 47, or that enters FAIL or leaves its usable states at that boundary,
+is therefore never taken. A move takes ``REF_PAIR`` when it is a candidate.
+Otherwise it takes the candidate whose timing loop has run the longest,
+counted from the boundary at which the pair last became usable, and among
+candidates that became usable at the same boundary the lowest-numbered one.
+The chip has no lock indication of its own for the timing loop, so the time
+since the loop started stands in for it. A move can take a pair in any
+usable state, not only in DATA.
+
+The special cases follow the same rule:
+
+- If no pair is a candidate, hold stays high and the move is decided again
+  at the next boundary.
+- If the new pair stops being usable before hold is released, hold stays
+  high and the move is decided again at the first boundary after the loss.
+  A new pair that leaves its usable states at the release boundary is lost
+  at that boundary, so its replacement is decided one frame later.
+- If the pair in use is usable again before a move, hold falls in the first
+  cycle in which it is usable, and no move takes place.
+- While the reference is not ``REF_PAIR`` and the pair in use is usable, the
+  reference returns to ``REF_PAIR`` at the first boundary at which
+  ``REF_PAIR`` is a candidate. This is the boundary that ends the first
+  frame in which ``REF_PAIR`` is usable again. A return leaves hold as it
+  is, except at the release boundary of a move, where hold is released as
+  planned.
 
 The outputs and ``CHIP_STATUS`` change in these cycles. A cycle *t* is the
 cycle in which the causing write completes, and the outputs show the new
@@ -262,17 +289,24 @@ Slave  ``PAIR_CMD.RESET`` of the pair in use        *t* + 1, hold high
        written in cycle *t*
 Slave  The pair in use leaves a usable state at the Slot 0 of frame *n* + 1, hold high
        boundary that ends frame *n* (FAIL included)
-Slave  Move, with hold first high in frame *n*      Slot 0 of frame *n* + 1 for the new
-                                                    reference, slot 0 of frame *n* + 2 for
-                                                    hold low
-Slave  Move, with no pair to take in frame *n*      Hold stays high. The move takes place at
-                                                    the boundary that ends the first later
-                                                    frame in which ``REF_PAIR`` is usable or
-                                                    a pair is in DATA in slot 47.
+Slave  Move at the boundary that ends frame *n*,    Slot 0 of frame *n* + 1 for the new
+       the pair in use not usable in slot 47 and    reference, slot 0 of frame *n* + 2 for
+       ``REF_AUTO`` set or ``REF_PAIR`` a candidate hold low
+Slave  Move, with no candidate at the boundary that Hold stays high. The move is decided
+       ends frame *n*                               again at the boundary that ends frame
+                                                    *n* + 1.
+Slave  Move, with ``REF_AUTO`` clear and            Hold stays high, the reference does not
+       ``REF_PAIR`` not a candidate                 change
+Slave  The new pair is lost in frame *n* + 1, after Hold stays high. The move is decided
+       a move at the boundary that ends frame *n*   again at the boundary that ends frame
+                                                    *n* + 1 (reset in frame *n* + 1), or
+                                                    frame *n* + 2 (lost at the boundary that
+                                                    ends frame *n* + 1).
 Slave  The pair in use is usable again before a     The first cycle in which it is usable,
        move                                         hold low
-Slave  Return, with ``REF_PAIR`` first in DATA in   Slot 0 of frame *n* + 1, reference
-       frame *n*                                    ``REF_PAIR``, hold unchanged
+Slave  Return, with ``REF_PAIR`` a candidate at the Slot 0 of frame *n* + 1, reference
+       boundary that ends frame *n* and the pair in ``REF_PAIR``, hold unchanged (or
+       use usable                                   released, at a release boundary)
 ====== ============================================ ==========================================
 
 Pair registers
@@ -352,6 +386,19 @@ Bit   Name                  Action
 6     ``SNAP_REQ``          Request a coefficient snapshot
 7     ``SNAP_RELEASE``      Release the snapshot
 ===== ===================== ===============================================================
+
+A ``RESET`` write to a pair that is not in reset starts the reset, and every
+other bit of that write is dropped without an error. While the pair is in
+reset (``STATUS.IN_RESET`` reads 1), a write that sets ``COMMIT``,
+``COMMIT_AT_INDEX``, ``SHP_SWAP``, ``PRE_LOAD``, ``SNAP_REQ`` or
+``SNAP_RELEASE`` completes with an error, and no bit of it has an effect. A
+write that sets only ``RESET`` or ``CLEAR_COUNTERS``, or both, completes
+without an error and has no effect, so the reset in progress ends as it
+would have. A request that is pending when a pair reset begins is dropped,
+and its flag reads zero from cycle *t* + 1, where *t* is the cycle in which
+the ``RESET`` write completes. The ``RESET`` flag itself reads one from
+*t* + 1 until the frame boundary that starts the clearing frame, unless *t*
+is slot 47.
 
 The receive half compares ``RX_DATA_INDEX`` at each frame boundary. That
 counter is zero outside data mode, so a receive half with ``COMMIT_INDEX``
@@ -479,6 +526,9 @@ runs again from a frame boundary. While a pair is in reset:
   both are driven from flops
 - a coefficient-window access completes with an error and has no effect,
   and so does one that was waiting when the reset began
+- a ``PAIR_CMD`` write that requests anything but ``RESET`` or
+  ``CLEAR_COUNTERS`` completes with an error and has no effect, and every
+  request that was pending is dropped (see ``PAIR_CMD``)
 - ``STATUS.IN_RESET`` is set
 
 Other pairs are not disturbed. A pair that leaves reset behaves as after the
@@ -501,6 +551,13 @@ Write to the shaper bank in use                     Error, no effect
 ``COMMIT`` while ``COMMIT_AT_INDEX`` pends          ``COMMIT`` applies every field at the boundary
                                                     and cancels the indexed commit
 Coefficient access and a pair reset                 Error, no effect (see Resets)
+``PAIR_CMD`` write and a pair reset in progress     Error if the write sets a bit other than
+                                                    ``RESET`` and ``CLEAR_COUNTERS``, and no
+                                                    effect in either case
+``RESET`` and other ``PAIR_CMD`` bits in one write  The reset takes effect, and the other bits
+                                                    are dropped without an error
+Pending request and a pair reset                    The request is dropped, and its pending flag
+                                                    reads zero from the first cycle of the reset
 =================================================== ==============================================
 
 Registers of the adaptive units

@@ -363,6 +363,13 @@ it waits for the next position 1080 bits later, and without the lock it
 moves to SEARCH after the 128th bit. The marker is recognized only at a
 frame position, because the coefficient field can hold long runs of ones.
 
+A marker with more than 16 bit errors is not found. The far end sends it
+once and then sends DATA symbols, so the deframer, with its position
+locked, goes on testing every position 1080 bits apart and finds neither a
+sync word nor a marker there. ``FAR_MARKER`` stays clear, the receiver
+stays out of data mode, and the pair fails at the export timeout (startup
+specification, section Export and switch-over).
+
 Each staging-bank write and each event of the export frame receiver is a
 one-cycle pulse in slot 41 of the frame whose bit completed it. The flags
 change at the edge that ends slot 40.

@@ -179,6 +179,19 @@ loop delay for this. If the pair has not reached DATA when
 ``SEQ_EXPORT_TIMEOUT`` symbols have passed since it entered DFE_EXPORT, it
 fails.
 
+The marker is sent once, so an end that misses it (more than 16 bit errors
+in its 128 bits, receiver specification) never enters data mode. That end
+stays in SWITCHOVER, or in DFE_EXPORT if it had no acknowledge, and sends
+its own marker and then DATA symbols as usual. At the boundary after the
+frame whose export count is ``SEQ_EXPORT_TIMEOUT`` - 1 it moves to FAIL
+with cause 4 and raises ``IRQ_STATUS.FAIL``, and it is silent from then on.
+The far end has found this end's marker and is in DATA, where it decodes
+this end's DATA symbols until the silence begins. Its loss detector then
+declares the far-end signal lost, raises ``IRQ_STATUS.SIGNAL_LOST`` and
+moves it to SILENCE, where it waits for onset. The failed end stays in
+FAIL until you reset it with ``PAIR_CMD.RESET``, after which both ends
+come back through the segments above, as after any loss.
+
 Data symbols and rate changes
 -----------------------------
 
