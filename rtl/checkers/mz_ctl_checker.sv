@@ -48,7 +48,7 @@ module mz_ctl_checker
   assign boundary = frame_i.last;
   assign in_reset = in_reset_q;
   assign commit_due = commit_pending_q | cmd[CMD_COMMIT];
-  assign unused_inputs = ^{req_i.write, req_i.offset, req_i.wdata, rsp_o.rdata, cfg_o.export_ack};
+  assign unused_inputs = ^{rsp_o.rdata, cfg_o.export_ack};
 
   // Slot counter
   a_slot_range :
@@ -112,6 +112,19 @@ module mz_ctl_checker
   assert property (cmd[CMD_RESET] |=> !commit_pending_q && !tx_index_pending_q &&
       !rx_index_pending_q)
   else $error("pair reset left a commit pending");
+
+  a_reset_alone :
+  assert property (cmd[CMD_RESET] |-> cmd == CMD_RESET_ONLY)
+  else $error("other command bits taken with RESET");
+
+  a_no_command_in_reset :
+  assert property (in_reset |-> cmd == '0)
+  else $error("command taken by a pair in reset");
+
+  a_command_error_in_reset :
+  assert property (in_reset && req_i.valid && req_i.write && req_i.offset == OFS_PAIR_CMD |->
+      rsp_o.ready && rsp_o.err == |(req_i.wdata[CMD_W-1:0] & ~CMD_IN_RESET_ALLOWED))
+  else $error("wrong response to a command written in reset");
 
   a_reset_start :
   assert property (cmd[CMD_RESET] |=> in_reset)

@@ -79,7 +79,7 @@ module mz_ctl_cover
   c_reset_in_last_slot :
   cover property (frame_i.last && cmd[CMD_RESET]);
   c_commit_with_reset :
-  cover property (cmd[CMD_COMMIT] && in_reset_q);
+  cover property (req_i.valid && req_i.write && req_i.offset == OFS_PAIR_CMD && in_reset_q);
   c_commit_at_index :
   cover property (cmd[CMD_COMMIT_AT_INDEX] && state_q == ST_DATA);
 

@@ -153,6 +153,9 @@ package mz_ctl_pkg;
   localparam int unsigned CMD_RESET = 5;
   localparam int unsigned CMD_SNAP_REQ = 6;
   localparam int unsigned CMD_SNAP_RELEASE = 7;
+  typedef logic [CMD_W-1:0] cmd_t;
+  localparam cmd_t CMD_RESET_ONLY = cmd_t'(1) << CMD_RESET;
+  localparam cmd_t CMD_IN_RESET_ALLOWED = CMD_RESET_ONLY | (cmd_t'(1) << CMD_CLEAR_COUNTERS);
 
   // STATUS fields
   localparam int unsigned STATUS_STATE_LSB = 0;

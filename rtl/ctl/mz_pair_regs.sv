@@ -78,7 +78,8 @@ module mz_pair_regs
   logic                          commit_index_wr;
   logic                          irq_status_wr;
   logic                          irq_enable_wr;
-  logic          [    CMD_W-1:0] cmd;
+  cmd_t                          cmd_wdata;
+  cmd_t                          cmd;
   logic          [  STATE_W-1:0] wdata_state;
   bits_t                         wdata_tx_bits;
   bits_t                         wdata_rx_bits;
@@ -171,6 +172,7 @@ module mz_pair_regs
   assign wdata_state = req_i.wdata[MODE_STATE_LSB+:STATE_W];
   assign wdata_tx_bits = req_i.wdata[RATE_TX_LSB+:BITS_W];
   assign wdata_rx_bits = req_i.wdata[RATE_RX_LSB+:BITS_W];
+  assign cmd_wdata = req_i.wdata[CMD_W-1:0];
 
   // Assemble STATUS and the pending flags
   always_comb begin
@@ -188,8 +190,8 @@ module mz_pair_regs
     cmd_word = '0;
     cmd_word[CMD_COMMIT] = commit_pending_q;
     cmd_word[CMD_COMMIT_AT_INDEX] = tx_index_pending_q | rx_index_pending_q;
-    cmd_word[CMD_SHP_SWAP] = shp_status_i.swap_pending;
-    cmd_word[CMD_PRE_LOAD] = tx_status_i.pre_load_pending;
+    cmd_word[CMD_SHP_SWAP] = shp_status_i.swap_pending & ~in_reset_q;
+    cmd_word[CMD_PRE_LOAD] = tx_status_i.pre_load_pending & ~in_reset_q;
     cmd_word[CMD_RESET] = reset_pending_q;
     cmd_word[CMD_SNAP_REQ] = snap_req_pending;
     cmd_word[CMD_SNAP_RELEASE] = snap_release_pending;
@@ -216,8 +218,9 @@ module mz_pair_regs
         reg_rdata[RATE_RX_LSB+:BITS_W] = rx_bits_stage_q;
       end
       OFS_PAIR_CMD: begin
-        reg_ro    = 1'b0;
-        reg_rdata = cmd_word;
+        reg_ro        = 1'b0;
+        reg_range_err = in_reset_q & |(cmd_wdata & ~CMD_IN_RESET_ALLOWED);
+        reg_rdata     = cmd_word;
       end
       OFS_COMMIT_INDEX: begin
         reg_ro    = 1'b0;
@@ -264,7 +267,15 @@ module mz_pair_regs
   assign commit_index_wr = reg_wr & (offset == OFS_COMMIT_INDEX);
   assign irq_status_wr   = reg_wr & (offset == OFS_IRQ_STATUS);
   assign irq_enable_wr   = reg_wr & (offset == OFS_IRQ_ENABLE);
-  assign cmd             = cmd_wr ? req_i.wdata[CMD_W-1:0] : '0;
+
+  // Take commands. A pair in reset takes none, and RESET drops the other
+  // bits of its write.
+  always_comb begin
+    cmd = '0;
+    if (cmd_wr && !in_reset_q) begin
+      cmd = cmd_wdata[CMD_RESET] ? CMD_RESET_ONLY : cmd_wdata;
+    end
+  end
 
   // Write staged copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -492,7 +503,7 @@ module mz_pair_regs
   assign rx_index_req = rx_index_pending_q | cmd[CMD_COMMIT_AT_INDEX];
   assign tx_index_hit = boundary & tx_index_req & tx_next_data &
                         (cmd[CMD_COMMIT_AT_INDEX] ? tx_commit_index_hit : tx_target_hit);
-  assign rx_index_hit = boundary & rx_index_req &
+  assign rx_index_hit = boundary & rx_index_req & ~cmd[CMD_RESET] &
                         (cmd[CMD_COMMIT_AT_INDEX] ? rx_commit_index_hit : rx_target_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -58,13 +58,15 @@ module mz_regs
 
   logic        [REF_PAIRS-1:0] pair_usable;
   logic        [REF_PAIRS-1:0] pair_usable_next;
-  logic        [REF_PAIRS-1:0] pair_data;
+  logic        [REF_PAIRS-1:0] pair_candidate;
+  logic        [REF_PAIRS-1:0] pair_first;
+  logic        [REF_PAIRS-1:0] pair_older_q        [REF_PAIRS];
+  logic        [REF_PAIRS-1:0] pair_older_d        [REF_PAIRS];
   logic                        ref_usable;
   logic                        ref_usable_next;
-  logic                        preferred_usable;
-  logic                        preferred_data;
-  logic                        auto_found;
-  ref_pair_t                   auto_pair;
+  logic                        preferred_candidate;
+  logic                        move_found;
+  ref_pair_t                   move_pair;
   logic                        boundary;
 
   assign window_sel = req_i.addr[APB_ADDR_W-1:WINDOW_W];
@@ -170,40 +172,73 @@ module mz_regs
     end
   end
 
-  // Find usable pairs and the lowest pair in DATA
+  // Find usable pairs and the candidates of a move. A candidate is usable
+  // in slot 47 and after the boundary, so a pair reset written in slot 47,
+  // a failure or a state left at the boundary keeps a pair out.
   always_comb begin
     pair_usable      = '0;
     pair_usable_next = '0;
-    pair_data        = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       pair_usable[p] = (pair_state_i[p] inside {[ST_FAR_TRAIN : ST_DATA]});
       pair_usable_next[p] = (pair_state_next_i[p] inside {[ST_FAR_TRAIN : ST_DATA]});
-      pair_data[p] = (pair_state_i[p] == ST_DATA);
     end
+    pair_candidate = pair_usable & pair_usable_next;
   end
 
+  // Order the usable pairs by the edge at which they became usable. Bit q
+  // of row p is set while both are usable and p became usable first.
   always_comb begin
-    auto_found = 1'b0;
-    auto_pair  = '0;
-    for (int p = NUM_PAIRS - 1; p >= 0; p--) begin
-      if (pair_data[p]) begin
-        auto_found = 1'b1;
-        auto_pair  = ref_pair_t'(p);
+    for (int p = 0; p < REF_PAIRS; p++) begin
+      for (int q = 0; q < REF_PAIRS; q++) begin
+        pair_older_d[p][q] = pair_usable_next[p] & pair_usable_next[q] &
+                             (pair_older_q[p][q] | (pair_usable[p] & ~pair_usable[q]));
       end
     end
   end
 
-  assign ref_usable       = pair_usable[ref_q];
-  assign ref_usable_next  = pair_usable_next[ref_q];
-  assign preferred_usable = pair_usable[ref_pair_q];
-  assign preferred_data   = pair_data[ref_pair_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < REF_PAIRS; p++) pair_older_q[p] <= '0;
+    end else begin
+      for (int p = 0; p < REF_PAIRS; p++) pair_older_q[p] <= pair_older_d[p];
+    end
+  end
+
+  // Pick the candidate usable longest, the lowest-numbered among equals
+  always_comb begin
+    for (int p = 0; p < REF_PAIRS; p++) begin
+      pair_first[p] = pair_candidate[p];
+      for (int q = 0; q < REF_PAIRS; q++) begin
+        if (pair_candidate[q] && pair_older_q[q][p]) pair_first[p] = 1'b0;
+      end
+    end
+  end
+
+  assign ref_usable          = pair_usable[ref_q];
+  assign ref_usable_next     = pair_usable_next[ref_q];
+  assign preferred_candidate = pair_candidate[ref_pair_q];
+
+  always_comb begin
+    move_found = 1'b0;
+    move_pair  = '0;
+    if (preferred_candidate) begin
+      move_found = 1'b1;
+      move_pair  = ref_pair_q;
+    end else if (ref_auto_q) begin
+      for (int p = REF_PAIRS - 1; p >= 0; p--) begin
+        if (pair_first[p]) begin
+          move_found = 1'b1;
+          move_pair  = ref_pair_t'(p);
+        end
+      end
+    end
+  end
 
   // Move the reference. Hold follows the pair in use with the state it has
   // after this edge, so it rises in the cycle the pair is lost and falls in
-  // the cycle it is usable again. Moves are decided at a frame boundary on
-  // the states of the frame that ends, so a loss at a boundary moves the
-  // reference one frame later. After a move hold stays high for one more
-  // frame, while the PLL takes up the new pair's phase word.
+  // the cycle it is usable again. A move is decided at the first boundary
+  // after the loss, and hold stays high for one more frame while the PLL
+  // takes up the new pair's phase word.
   always_comb begin
     ref_d     = ref_q;
     hold_d    = hold_q;
@@ -215,14 +250,9 @@ module mz_regs
     end else if (!ref_usable_next) begin
       hold_d    = 1'b1;
       release_d = 1'b0;
-      if (boundary && !ref_usable) begin
-        if (preferred_usable) begin
-          ref_d     = ref_pair_q;
-          release_d = 1'b1;
-        end else if (ref_auto_q && auto_found) begin
-          ref_d     = auto_pair;
-          release_d = 1'b1;
-        end
+      if (boundary && !ref_usable && move_found) begin
+        ref_d     = move_pair;
+        release_d = 1'b1;
       end
     end else if (hold_q && !release_q) begin
       hold_d = 1'b0;
@@ -230,7 +260,8 @@ module mz_regs
       if (release_q) begin
         hold_d    = 1'b0;
         release_d = 1'b0;
-      end else if ((ref_q != ref_pair_q) && preferred_data) begin
+      end
+      if ((ref_q != ref_pair_q) && preferred_candidate) begin
         ref_d = ref_pair_q;
       end
     end
