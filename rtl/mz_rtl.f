@@ -53,6 +53,7 @@ rtl/tcs/mz_tcs.sv
 rtl/ctl/mz_frame_timer.sv
 rtl/ctl/mz_apb_slave.sv
 rtl/ctl/mz_regs.sv
+rtl/ctl/mz_staged_reg.sv
 rtl/ctl/mz_adapt_regs.sv
 rtl/ctl/mz_monitor.sv
 rtl/ctl/mz_seq.sv

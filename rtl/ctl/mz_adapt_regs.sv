@@ -68,12 +68,9 @@ module mz_adapt_regs
   logic                      gain_state_ok;
   word_t                     ec_status_word;
   staged_t                   stage_write;
-  staged_t                   stage_d;
   logic                      stage_wr;
   logic                      freeze_wr;
   logic                      rx_gain_wr;
-  logic                      freeze_d;
-  logic    [  RX_GAIN_W-1:0] rx_gain_d;
   logic                      pass_done;
   count_t  [EC_COUNTERS-1:0] count_add;
   logic    [EC_COUNTERS-1:0] count_load;
@@ -201,60 +198,46 @@ module mz_adapt_regs
   assign freeze_wr  = wr_i & ec_ctrl_sel;
   assign rx_gain_wr = wr_i & rx_gain_sel;
 
-  // Forward a write in the boundary cycle into the commit
-  assign stage_d    = stage_wr ? stage_write : stage_q;
-  assign freeze_d   = freeze_wr ? wdata[EC_CTRL_FREEZE_BIT] : freeze_q;
-  assign rx_gain_d  = rx_gain_wr ? wdata_rx_gain : rx_gain_q;
-
-  // Write staged copies, kept through a pair reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_q <= STAGED_RESET;
-    end else if (stage_wr) begin
-      stage_q <= stage_write;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= STAGED_RESET;
-    end else if (commit_i) begin
-      active_q <= stage_d;
-    end
-  end
+  // Load the staged copy at a commit, kept through a pair reset
+  mz_staged_reg #(
+      .WIDTH($bits(staged_t)),
+      .RESET(STAGED_RESET)
+  ) u_staged (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wr_i    (stage_wr),
+      .wdata_i (stage_write),
+      .load_i  (commit_i),
+      .stage_o (stage_q),
+      .active_o(active_q)
+  );
 
   // Apply FREEZE and the gain at the frame boundary
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freeze_q <= 1'b0;
-    end else if (freeze_wr) begin
-      freeze_q <= wdata[EC_CTRL_FREEZE_BIT];
-    end
-  end
+  mz_staged_reg #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_freeze (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wr_i    (freeze_wr),
+      .wdata_i (wdata[EC_CTRL_FREEZE_BIT]),
+      .load_i  (boundary_i),
+      .stage_o (freeze_q),
+      .active_o(freeze_active_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freeze_active_q <= 1'b0;
-    end else if (boundary_i) begin
-      freeze_active_q <= freeze_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_gain_q <= RX_GAIN_W'(RX_GAIN_RESET);
-    end else if (rx_gain_wr) begin
-      rx_gain_q <= wdata_rx_gain;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_gain_active_q <= RX_GAIN_W'(RX_GAIN_RESET);
-    end else if (boundary_i) begin
-      rx_gain_active_q <= rx_gain_d;
-    end
-  end
+  mz_staged_reg #(
+      .WIDTH(RX_GAIN_W),
+      .RESET(RX_GAIN_W'(RX_GAIN_RESET))
+  ) u_rx_gain (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wr_i    (rx_gain_wr),
+      .wdata_i (wdata_rx_gain),
+      .load_i  (boundary_i),
+      .stage_o (rx_gain_q),
+      .active_o(rx_gain_active_q)
+  );
 
   // Take the counts of each pass
   assign pass_done = ec_count_i.valid & ~in_reset_i;

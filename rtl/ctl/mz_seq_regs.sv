@@ -63,12 +63,10 @@ module mz_seq_regs
   offset_t                           offset;
   word_t                             wdata;
   seq_cfg_t                          stage_write;
-  seq_cfg_t                          stage_d;
   logic                              staged_sel;
   logic                              stage_wr;
   logic                              enable_wr;
   logic                              snap_sel_wr;
-  logic                              enable_d;
   logic        [       SEG_LENS-1:0] seg_len_sel;
   logic        [      SEQ_LEN_W-1:0] wdata_len;
   logic        [     MU_SHIFT_W-1:0] wdata_ffe_mu;
@@ -299,42 +297,33 @@ module mz_seq_regs
   assign enable_wr   = wr_i & (offset == OFS_SEQ_CTRL);
   assign snap_sel_wr = wr_i & (offset == OFS_SNAP_SEL);
 
-  // Forward a write in the boundary cycle into the commit
-  assign stage_d     = stage_wr ? stage_write : stage_q;
-  assign enable_d    = enable_wr ? wdata[SEQ_CTRL_ENABLE_BIT] : enable_q;
+  // Load the settings at a commit, kept through a pair reset
+  mz_staged_reg #(
+      .WIDTH($bits(seq_cfg_t)),
+      .RESET(SEQ_CFG_RESET)
+  ) u_staged (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wr_i    (stage_wr),
+      .wdata_i (stage_write),
+      .load_i  (commit_i),
+      .stage_o (stage_q),
+      .active_o(active_q)
+  );
 
-  // Write the settings, kept through a pair reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_q <= SEQ_CFG_RESET;
-    end else if (stage_wr) begin
-      stage_q <= stage_write;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= SEQ_CFG_RESET;
-    end else if (commit_i) begin
-      active_q <= stage_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q <= 1'b0;
-    end else if (enable_wr) begin
-      enable_q <= wdata[SEQ_CTRL_ENABLE_BIT];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_active_q <= 1'b0;
-    end else if (frame_i.last) begin
-      enable_active_q <= enable_d;
-    end
-  end
+  // Apply ENABLE at the frame boundary
+  mz_staged_reg #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_enable (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wr_i    (enable_wr),
+      .wdata_i (wdata[SEQ_CTRL_ENABLE_BIT]),
+      .load_i  (frame_i.last),
+      .stage_o (enable_q),
+      .active_o(enable_active_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
