@@ -60,6 +60,9 @@ rtl/ctl/mz_seq.sv
 rtl/ctl/mz_snapshot.sv
 rtl/ctl/mz_seq_regs.sv
 rtl/ctl/mz_coef_window.sv
+rtl/ctl/mz_pair_state.sv
+rtl/ctl/mz_pair_rates.sv
+rtl/ctl/mz_pair_events.sv
 rtl/ctl/mz_pair_regs.sv
 rtl/ctl/mz_ctl.sv
 rtl/mz_pair.sv

@@ -154,6 +154,7 @@ package mz_ctl_pkg;
   localparam int unsigned CMD_SNAP_REQ = 6;
   localparam int unsigned CMD_SNAP_RELEASE = 7;
   typedef logic [CMD_W-1:0] cmd_t;
+  typedef logic [$clog2(MARKER_BITS + 1)-1:0] marker_count_t;
   localparam cmd_t CMD_RESET_ONLY = cmd_t'(1) << CMD_RESET;
   localparam cmd_t CMD_IN_RESET_ALLOWED = CMD_RESET_ONLY | (cmd_t'(1) << CMD_CLEAR_COUNTERS);
 

@@ -32,10 +32,6 @@ module mz_pair_regs
     output logic         irq_o
 );
 
-  localparam int unsigned MARKER_COUNT_W = $clog2(MARKER_BITS + 1);
-  typedef logic [MARKER_COUNT_W-1:0] marker_count_t;
-  localparam marker_count_t MARKER_LAST = marker_count_t'(MARKER_BITS - 1);
-
   // Staged copies
   logic                          manual_stage_q;
   pair_state_e                   state_stage_q;
@@ -46,22 +42,20 @@ module mz_pair_regs
   logic                          commit_index_zero_q;
   irq_t                          irq_enable_q;
 
-  // Active copies
+  // Active copies, pending requests and reset
   logic                          manual_q;
   pair_state_e                   state_q;
   bits_t                         tx_bits_q;
   bits_t                         rx_bits_q;
-
-  // Pending requests and reset
   logic                          commit_pending_q;
   logic                          tx_index_pending_q;
   logic                          rx_index_pending_q;
   logic                          reset_pending_q;
   logic                          in_reset_q;
-
+  logic                          tx_data_sent_q;
+  marker_count_t                 marker_count_q;
   irq_t                          irq_status_q;
   count_t        [ COUNTERS-1:0] count_q;
-  count_t        [ COUNTERS-1:0] count_next_q;
 
   // Register decode
   offset_t                       offset;
@@ -91,43 +85,17 @@ module mz_pair_regs
   pair_state_e                   state_stage_d;
   bits_t                         tx_bits_stage_d;
   bits_t                         rx_bits_stage_d;
-  pair_state_e                   state_d;
 
   logic                          boundary;
   logic                          commit_now;
-  logic                          tx_next_data;
-  logic                          tx_data_sent_q;
-  data_index_t                   index_target_q;
-  data_index_t                   index_target_prev_q;
-  logic                          index_target_zero_q;
-  bits_t                         index_tx_bits_q;
-  bits_t                         index_rx_bits_q;
-  logic                          tx_commit_index_hit;
-  logic                          tx_target_hit;
-  logic                          rx_commit_index_hit;
-  logic                          rx_target_hit;
-  bits_t                         index_tx_bits;
-  bits_t                         index_rx_bits;
-  logic                          tx_index_req;
-  logic                          rx_index_req;
-  marker_count_t                 marker_count_q;
-  logic                          marker_frame;
-  logic                          marker_last;
-  logic                          tx_index_hit;
-  logic                          rx_index_hit;
-  logic                          reset_req;
-  logic                          in_reset_d;
-  logic                          state_change;
   logic                          manual_commit;
+  logic                          in_reset_d;
+  pair_state_e                   state_d;
+  logic                          state_change;
+  logic                          tx_next_data;
   logic                          rate_load;
-  logic                          rate_load_due;
-  logic                          rate_load_pending_q;
-  bits_t                         far_bits_q;
-  bits_t                         far_bits;
   data_index_t                   rx_data_index;
-
   irq_t                          irq_event;
-  logic          [ COUNTERS-1:0] count_event;
   logic                          count_clear;
 
   // Coefficient windows
@@ -292,26 +260,6 @@ module mz_pair_regs
   // APB write of RATE in the same cycle. The active copy takes it at the
   // next frame boundary, because active rates change only there.
   assign rate_load = tcs_event_i.rate_load & ~in_reset_q;
-  assign rate_load_due = rate_load | rate_load_pending_q;
-  assign far_bits = rate_load ? tcs_status_i.far_bits : far_bits_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rate_load_pending_q <= 1'b0;
-    end else if (in_reset_d || boundary) begin
-      rate_load_pending_q <= 1'b0;
-    end else if (rate_load) begin
-      rate_load_pending_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      far_bits_q <= BITS_RESET;
-    end else if (rate_load) begin
-      far_bits_q <= tcs_status_i.far_bits;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,242 +306,78 @@ module mz_pair_regs
   assign rx_bits_stage_d = rate_load ? tcs_status_i.far_bits :
                            rate_wr ? wdata_rx_bits : rx_bits_stage_q;
 
-  // Hold the pair in reset from the write until the clearing frame ends.
-  // Frame 0 after the global reset is a clearing frame.
-  assign reset_req = reset_pending_q | cmd[CMD_RESET];
-  assign in_reset_d = boundary ? reset_req : (in_reset_q | cmd[CMD_RESET]);
+  mz_pair_state u_state (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boundary_i      (boundary),
+      .cmd_i           (cmd),
+      .manual_stage_d_i(manual_stage_d),
+      .state_stage_d_i (state_stage_d),
+      .seq_move_i      (seq_move),
+      .seq_state_i     (seq_state),
+      .reset_pending_o (reset_pending_q),
+      .in_reset_o      (in_reset_q),
+      .in_reset_d_o    (in_reset_d),
+      .commit_pending_o(commit_pending_q),
+      .commit_now_o    (commit_now),
+      .manual_o        (manual_q),
+      .manual_commit_o (manual_commit),
+      .state_o         (state_q),
+      .state_d_o       (state_d),
+      .state_change_o  (state_change)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_pending_q <= 1'b0;
-    end else if (boundary | cmd[CMD_RESET]) begin
-      reset_pending_q <= ~boundary;
-    end
-  end
+  mz_pair_rates u_rates (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .boundary_i         (boundary),
+      .cmd_i              (cmd),
+      .commit_now_i       (commit_now),
+      .in_reset_i         (in_reset_q),
+      .in_reset_d_i       (in_reset_d),
+      .state_i            (state_q),
+      .state_d_i          (state_d),
+      .tx_bits_stage_i    (tx_bits_stage_q),
+      .rx_bits_stage_i    (rx_bits_stage_q),
+      .tx_bits_stage_d_i  (tx_bits_stage_d),
+      .rx_bits_stage_d_i  (rx_bits_stage_d),
+      .rate_load_i        (rate_load),
+      .far_bits_i         (tcs_status_i.far_bits),
+      .commit_index_i     (commit_index_q),
+      .commit_index_prev_i(commit_index_prev_q),
+      .commit_index_zero_i(commit_index_zero_q),
+      .tx_status_i        (tx_status_i),
+      .rx_data_index_i    (rx_data_index),
+      .tx_bits_o          (tx_bits_q),
+      .rx_bits_o          (rx_bits_q),
+      .tx_index_pending_o (tx_index_pending_q),
+      .rx_index_pending_o (rx_index_pending_q),
+      .marker_count_o     (marker_count_q),
+      .tx_next_data_o     (tx_next_data),
+      .tx_data_sent_o     (tx_data_sent_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_reset_q <= 1'b1;
-    end else begin
-      in_reset_q <= in_reset_d;
-    end
-  end
-
-  // Keep COMMIT until the frame boundary, a pair reset cancels it
-  assign commit_now = boundary & (commit_pending_q | cmd[CMD_COMMIT]) & ~cmd[CMD_RESET];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_pending_q <= 1'b0;
-    end else if (boundary | cmd[CMD_COMMIT] | cmd[CMD_RESET]) begin
-      commit_pending_q <= ~boundary & ~cmd[CMD_RESET];
-    end
-  end
-
-  // Load MANUAL with the commit, kept through a pair reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      manual_q <= 1'b0;
-    end else if (commit_now) begin
-      manual_q <= manual_stage_d;
-    end
-  end
-
-  // Set the state. A commit with MANUAL set forces it, otherwise the
-  // sequencer moves it.
-  assign manual_commit = commit_now & manual_stage_d;
-
-  always_comb begin
-    state_d = state_q;
-    if (in_reset_d) begin
-      state_d = ST_IDLE;
-    end else if (manual_commit) begin
-      state_d = state_stage_d;
-    end else if (seq_move) begin
-      state_d = seq_state;
-    end
-  end
-
-  assign state_change = (state_d != state_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= ST_IDLE;
-    end else if (state_change) begin
-      state_q <= state_d;
-    end
-  end
-
-  // Take the index and rates of an indexed commit with its request
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      index_target_q      <= '0;
-      index_target_prev_q <= '1;
-      index_target_zero_q <= 1'b1;
-      index_tx_bits_q     <= BITS_RESET;
-      index_rx_bits_q     <= BITS_RESET;
-    end else if (cmd[CMD_COMMIT_AT_INDEX]) begin
-      index_target_q      <= commit_index_q;
-      index_target_prev_q <= commit_index_prev_q;
-      index_target_zero_q <= commit_index_zero_q;
-      index_tx_bits_q     <= tx_bits_stage_q;
-      index_rx_bits_q     <= rx_bits_stage_q;
-    end
-  end
-
-  // Count the marker symbols of a SWITCHOVER run as the transmitter does,
-  // to know when its first DATA symbol follows. A SWITCHOVER frame that
-  // sends neither export nor DATA symbols sends the marker.
-  assign marker_frame = (state_q == ST_SWITCHOVER) & ~tx_status_i.export_busy &
-                        ~tx_status_i.tx_data & ~in_reset_q;
-  assign marker_last = marker_frame & (marker_count_q == MARKER_LAST);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_count_q <= '0;
-    end else if (in_reset_q) begin
-      marker_count_q <= '0;
-    end else if (boundary) begin
-      if (state_q != ST_SWITCHOVER) begin
-        marker_count_q <= '0;
-      end else if (marker_frame) begin
-        marker_count_q <= marker_count_q + 1'b1;
-      end
-    end
-  end
-
-  // Find the DATA symbol formed in the next frame. The transmitter shows
-  // the index of the symbol it forms in this frame, so a run goes on with
-  // the next index or starts from zero. The transmitter takes the same
-  // flag to end its index with the run.
-  assign tx_next_data = ~in_reset_d & ((state_d == ST_DATA) |
-                        ((state_d == ST_SWITCHOVER) & (state_q == ST_SWITCHOVER) &
-                         (tx_status_i.tx_data | marker_last)));
-
-  // Note whether the symbol sent in this frame is a DATA symbol. The
-  // transmitter flags the symbol it forms for the next frame, and both
-  // STATUS.TX_DATA and the move to DATA take the one that is sent.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_data_sent_q <= 1'b0;
-    end else if (in_reset_q) begin
-      tx_data_sent_q <= 1'b0;
-    end else if (boundary) begin
-      tx_data_sent_q <= tx_status_i.tx_data;
-    end
-  end
-
-  // Load each half of an indexed commit for its DATA symbol, a request in
-  // the boundary cycle included. The receiver shows the index of its next
-  // DATA symbol, which is zero outside data mode.
-  //
-  // The next index is the shown one plus one, or zero. Compare the shown
-  // index with the target less one, kept in registers, so that no increment
-  // lies on the path from the transmitter. Both targets are compared, and the
-  // request picks the result.
-  assign tx_commit_index_hit = tx_status_i.tx_data ?
-      (tx_status_i.tx_data_index == commit_index_prev_q) : commit_index_zero_q;
-  assign tx_target_hit = tx_status_i.tx_data ?
-      (tx_status_i.tx_data_index == index_target_prev_q) : index_target_zero_q;
-  assign rx_commit_index_hit = (rx_data_index == commit_index_q);
-  assign rx_target_hit = (rx_data_index == index_target_q);
-  assign index_tx_bits = cmd[CMD_COMMIT_AT_INDEX] ? tx_bits_stage_q : index_tx_bits_q;
-  assign index_rx_bits = cmd[CMD_COMMIT_AT_INDEX] ? rx_bits_stage_q : index_rx_bits_q;
-  assign tx_index_req = tx_index_pending_q | cmd[CMD_COMMIT_AT_INDEX];
-  assign rx_index_req = rx_index_pending_q | cmd[CMD_COMMIT_AT_INDEX];
-  assign tx_index_hit = boundary & tx_index_req & tx_next_data &
-                        (cmd[CMD_COMMIT_AT_INDEX] ? tx_commit_index_hit : tx_target_hit);
-  assign rx_index_hit = boundary & rx_index_req & ~cmd[CMD_RESET] &
-                        (cmd[CMD_COMMIT_AT_INDEX] ? rx_commit_index_hit : rx_target_hit);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_index_pending_q <= 1'b0;
-      rx_index_pending_q <= 1'b0;
-    end else if (cmd[CMD_RESET] | commit_now) begin
-      tx_index_pending_q <= 1'b0;
-      rx_index_pending_q <= 1'b0;
-    end else begin
-      tx_index_pending_q <= tx_index_req & ~tx_index_hit;
-      rx_index_pending_q <= rx_index_req & ~rx_index_hit;
-    end
-  end
-
-  // Load the active rates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_bits_q <= BITS_RESET;
-    end else if (commit_now) begin
-      tx_bits_q <= tx_bits_stage_d;
-    end else if (tx_index_hit) begin
-      tx_bits_q <= index_tx_bits;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_bits_q <= BITS_RESET;
-    end else if (boundary && rate_load_due && !in_reset_d) begin
-      rx_bits_q <= far_bits;
-    end else if (commit_now) begin
-      rx_bits_q <= rx_bits_stage_d;
-    end else if (rx_index_hit) begin
-      rx_bits_q <= index_rx_bits;
-    end
-  end
-
-  // Collect events, none while in reset
-  always_comb begin
-    irq_event = '0;
-    irq_event[IRQ_ADC_OVER] = event_i.adc_over & ~in_reset_q;
-    irq_event[IRQ_ADC_UNDER] = event_i.adc_under & ~in_reset_q;
-    irq_event[IRQ_DAC_UNDER] = event_i.dac_under & ~in_reset_q;
-    irq_event[IRQ_TX_UNDERRUN] = event_i.tx_underrun & ~in_reset_q;
-    irq_event[IRQ_RX_OVERRUN] = event_i.rx_overrun & ~in_reset_q;
-    irq_event[IRQ_FAIL] = seq_fail;
-    irq_event[IRQ_SIGNAL_LOST] = seq_lost;
-    irq_event[IRQ_STATE_CHANGE] = state_change;
-    irq_event[IRQ_SATURATION] = event_i.saturation & ~in_reset_q;
-
-    count_event = '0;
-    count_event[COUNT_TX_UNDERRUN] = irq_event[IRQ_TX_UNDERRUN];
-    count_event[COUNT_RX_OVERRUN] = irq_event[IRQ_RX_OVERRUN];
-    count_event[COUNT_DAC_UNDER] = irq_event[IRQ_DAC_UNDER];
-    count_event[COUNT_ADC_OVER] = irq_event[IRQ_ADC_OVER];
-    count_event[COUNT_ADC_UNDER] = irq_event[IRQ_ADC_UNDER];
-  end
-
-  // Update sticky flags, an event wins over its clear
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-    end else if (in_reset_d) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~(irq_status_wr ? req_i.wdata[IRQ_W-1:0] : '0)) | irq_event;
-    end
-  end
-
-  // Count events, a clear wins over an event. Each counter keeps its next
-  // value beside it, so that a late event only picks between registers.
+  // Clear the counters in a pair reset and on CLEAR_COUNTERS
   assign count_clear = in_reset_d | cmd[CMD_CLEAR_COUNTERS];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q      <= '0;
-      count_next_q <= {COUNTERS{count_t'(1)}};
-    end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
-        if (count_clear) begin
-          count_q[c]      <= '0;
-          count_next_q[c] <= count_t'(1);
-        end else if (count_event[c]) begin
-          count_q[c]      <= count_next_q[c];
-          count_next_q[c] <= count_next_q[c] + 1'b1;
-        end
-      end
-    end
-  end
+  mz_pair_events u_events (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_reset_i    (in_reset_q),
+      .in_reset_d_i  (in_reset_d),
+      .count_clear_i (count_clear),
+      .event_i       (event_i),
+      .fail_i        (seq_fail),
+      .lost_i        (seq_lost),
+      .state_change_i(state_change),
+      .irq_clear_wr_i(irq_status_wr),
+      .irq_clear_i   (req_i.wdata[IRQ_W-1:0]),
+      .irq_enable_i  (irq_enable_q),
+      .irq_event_o   (irq_event),
+      .irq_status_o  (irq_status_q),
+      .count_o       (count_q),
+      .irq_o         (irq_o)
+  );
 
   mz_adapt_regs u_adapt_regs (
       .clk_i        (clk_i),
@@ -699,6 +483,11 @@ module mz_pair_regs
     end
   end
 
+  // Keep the marker count and the events for the bound checkers
+  logic unused_checked;
+
+  assign unused_checked     = ^{marker_count_q, irq_event};
+
   // Drive the pair
   assign cfg_o.state        = state_q;
   assign cfg_o.role         = role_i;
@@ -712,7 +501,5 @@ module mz_pair_regs
   assign cfg_o.tx_data_next = tx_next_data;
 
   assign state_next_o       = state_d;
-
-  assign irq_o              = |(irq_status_q & irq_enable_q);
 
 endmodule
