@@ -52,13 +52,30 @@ module mz_ec_access
     end
   end
 
+  // Decode the read slot of every row one slot ahead
+  function automatic slot_t slot_ahead(slot_t target);
+    return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
+  endfunction
+
+  logic [EC_ROWS-1:0] row_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_slot_q <= EC_ROWS'(1);
+    end else begin
+      for (int unsigned row = 0; row < EC_ROWS; row++) begin
+        row_slot_q[row] <= (slot_i == slot_ahead(slot_t'(row)));
+      end
+    end
+  end
+
   // Take the access at the read slot of its row
   logic busy_q;
   logic busy_en;
   logic take;
   logic done;
 
-  assign take = ec_req & ~req_refused & ~busy_q & (slot_i == req_row);
+  assign take = ec_req & ~req_refused & ~busy_q & row_slot_q[req_row];
   assign busy_en = take | done | ~ec_req | in_reset_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
