@@ -151,6 +151,8 @@
 #define MZ_CMD_RESET           (1u << 5)
 #define MZ_CMD_SNAP_REQ        (1u << 6)
 #define MZ_CMD_SNAP_RELEASE    (1u << 7)
+/* Commands a pair in reset takes without an error, and without effect */
+#define MZ_CMD_IN_RESET_ALLOWED (MZ_CMD_RESET | MZ_CMD_CLEAR_COUNTERS)
 
 /* STATUS */
 #define MZ_STATUS_STATE_SHIFT    0u
