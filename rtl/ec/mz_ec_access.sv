@@ -57,7 +57,10 @@ module mz_ec_access
     return (target == '0) ? slot_t'(LAST_SLOT) : target - slot_t'(1);
   endfunction
 
-  logic [EC_ROWS-1:0] row_slot_q;
+  localparam int unsigned ROW_STROBES = 2 ** $bits(slot_t);
+
+  logic [    EC_ROWS-1:0] row_slot_q;
+  logic [ROW_STROBES-1:0] row_strobe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,13 +72,16 @@ module mz_ec_access
     end
   end
 
+  // Give every row number a strobe, so that the pick needs no range check
+  assign row_strobe = ROW_STROBES'(row_slot_q);
+
   // Take the access at the read slot of its row
   logic busy_q;
   logic busy_en;
   logic take;
   logic done;
 
-  assign take = ec_req & ~req_refused & ~busy_q & row_slot_q[req_row];
+  assign take = ec_req & ~req_refused & ~busy_q & row_strobe[req_row];
   assign busy_en = take | done | ~ec_req | in_reset_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
