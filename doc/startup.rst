@@ -181,10 +181,12 @@ fails.
 
 The marker is sent once, so an end that misses it (more than 16 bit errors
 in its 128 bits, receiver specification) never enters data mode. That end
-stays in SWITCHOVER, or in DFE_EXPORT if it had no acknowledge, and sends
-its own marker and then DATA symbols as usual. At the boundary after the
-frame whose export count is ``SEQ_EXPORT_TIMEOUT`` - 1 it moves to FAIL
-with cause 4 and raises ``IRQ_STATUS.FAIL``, and it is silent from then on.
+stays in SWITCHOVER, where it sends its own marker and then DATA symbols as
+usual. At the boundary after the frame whose export count is
+``SEQ_EXPORT_TIMEOUT`` - 1 it moves to FAIL with cause 4 and raises
+``IRQ_STATUS.FAIL``, and it is silent from then on. An end that is still in
+DFE_EXPORT, because it has no acknowledge, goes on sending export frames
+and fails in the same way.
 The far end has found this end's marker and is in DATA, where it decodes
 this end's DATA symbols until the silence begins. Its loss detector then
 declares the far-end signal lost, raises ``IRQ_STATUS.SIGNAL_LOST`` and
