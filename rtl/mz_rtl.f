@@ -53,12 +53,16 @@ rtl/tcs/mz_tcs.sv
 rtl/ctl/mz_frame_timer.sv
 rtl/ctl/mz_apb_slave.sv
 rtl/ctl/mz_regs.sv
+rtl/ctl/mz_staged_reg.sv
 rtl/ctl/mz_adapt_regs.sv
 rtl/ctl/mz_monitor.sv
 rtl/ctl/mz_seq.sv
 rtl/ctl/mz_snapshot.sv
 rtl/ctl/mz_seq_regs.sv
 rtl/ctl/mz_coef_window.sv
+rtl/ctl/mz_pair_state.sv
+rtl/ctl/mz_pair_rates.sv
+rtl/ctl/mz_pair_events.sv
 rtl/ctl/mz_pair_regs.sv
 rtl/ctl/mz_ctl.sv
 rtl/mz_pair.sv
