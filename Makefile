@@ -173,16 +173,18 @@ selftest:
 	  dv/model/mz_model_selftest.c dv/model/mz_model.c
 	@$(BUILD)/selftest/mz_model_selftest 2> $(BUILD)/selftest/stderr.log | tee $(BUILD)/selftest/summary.txt
 
-# Data mode of the C model back to back on a test loop
+# Data mode of the C model back to back on a test loop. B2B_MODEL_PROGRAM=timing
+# runs the timing loop study of the floating-point chain instead.
 B2B_MODEL_LOOP ?= short
 B2B_MODEL_ARGS ?=
+B2B_MODEL_PROGRAM ?= link
 b2b-model:
 	@mkdir -p $(BUILD)/b2b-model
 	gcc -O2 -Wall -Wextra -Werror -std=c99 -D_DEFAULT_SOURCE -Idv/model -Idv/b2b \
-	  -o $(BUILD)/b2b-model/mz_b2b_model_link dv/b2b/mz_b2b_model_link.c dv/b2b/mz_b2b_harness.c \
-	  dv/model/mz_model.c dv/b2b/mz_b2b_channel.c -lm
-	@$(BUILD)/b2b-model/mz_b2b_model_link -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
-	  | tee $(BUILD)/b2b-model/$(B2B_MODEL_LOOP).txt
+	  -o $(BUILD)/b2b-model/mz_b2b_model_$(B2B_MODEL_PROGRAM) dv/b2b/mz_b2b_model_$(B2B_MODEL_PROGRAM).c \
+	  dv/b2b/mz_b2b_harness.c dv/model/mz_model.c dv/b2b/mz_b2b_channel.c -lm
+	@$(BUILD)/b2b-model/mz_b2b_model_$(B2B_MODEL_PROGRAM) -loop $(B2B_MODEL_LOOP) $(B2B_MODEL_ARGS) \
+	  | tee $(BUILD)/b2b-model/$(subst link_,,$(B2B_MODEL_PROGRAM)_)$(B2B_MODEL_LOOP).txt
 
 # Full-duplex training of b2b_duplex_* on the C model alone, with the ERLE of both ends
 b2b-duplex-model:

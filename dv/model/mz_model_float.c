@@ -57,6 +57,12 @@ typedef struct {
   /* Timing loop */
   double theta;
   double integ;
+  int detector;
+  int leak_shift;
+  int balance_sign;
+  double ref_last;
+  double line_last;
+  double line[PRE_TAPS + 1];
 
   /* Slicer MSE in data mode */
   double mse_sum;
@@ -117,6 +123,47 @@ static double float_echo_half(float_model *f, int q, double xf_new,
   return sum / (1 << EC_ECHO_SHIFT);
 }
 
+/* Detectors of the timing study. FLOAT_DETECTOR_Y is the specified one. */
+#define FLOAT_DETECTOR_Y 0
+#define FLOAT_DETECTOR_REFERENCE 1
+#define FLOAT_DETECTOR_BALANCE 2
+#define FLOAT_DETECTORS 3
+
+void mz_model_float_timing(int pair, int detector, int leak_shift,
+                           int balance_sign) {
+  float_model *f;
+
+  if (!pair_get(pair, "mz_model_float_timing: bad pair")) return;
+  if (detector < 0 || detector >= FLOAT_DETECTORS) {
+    model_error("mz_model_float_timing: detector not 0 to 2", pair, detector);
+    return;
+  }
+  if (leak_shift < 0 || leak_shift > 62) {
+    model_error("mz_model_float_timing: leak shift not 0 to 62", pair,
+                leak_shift);
+    return;
+  }
+  f = &floats[pair];
+  f->detector = detector;
+  f->leak_shift = leak_shift;
+  f->balance_sign = balance_sign < 0 ? -1 : 1;
+}
+
+/* Export word of feedback tap k, as mz_model_rxd_export_tap gives it */
+int mz_model_float_export_tap(int pair, int tap) {
+  double word;
+
+  if (!pair_get(pair, "mz_model_float_export_tap: bad pair")) return 0;
+  if (tap < 1 || tap > PRE_TAPS) {
+    model_error("mz_model_float_export_tap: tap not 1 to 64", pair, tap);
+    return 0;
+  }
+  word = float_floor(floats[pair].dfe[tap - 1] / (1 << RXD_EXPORT_SHIFT) + 0.5);
+  if (word > 32767.0) return 32767;
+  if (word < -32768.0) return -32768;
+  return (int)word;
+}
+
 static double float_input(const float_model *f, int tap) {
   return (tap & 1) ? f->res1[tap >> 1] : f->res0[tap >> 1];
 }
@@ -143,6 +190,8 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
   double z = 0.0;
   double a;
   double detector;
+  double reference;
+  double line;
   int j;
   int k;
 
@@ -207,6 +256,7 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
       if (j == c->ref_tap) continue;
       f->ffe[j] -= f->e_last * float_input(f, j) /
                    float_power2(RXD_FFE_STEP_SHIFT + c->ffe_mu);
+      if (f->leak_shift) f->ffe[j] -= f->ffe[j] / float_power2(f->leak_shift);
     }
   }
   if (f->dfe_adapt) {
@@ -241,8 +291,33 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
   }
   *e = *y - a;
 
-  /* Timing loop, reported only */
-  detector = (f->a_last * *y - a * f->y_last) / (1 << RXD_DETECTOR_SHIFT);
+  /* Timing detector */
+  reference = c->ref_value * float_input(f, c->ref_tap) / (1 << RXD_FFE_SHIFT);
+  line = a;
+  if (data_mode) {
+    /* Rebuild the far end's precoder output from the tentative decision and
+       the exported taps, because the line no longer carries a(n) */
+    double feedback = 0.0;
+    for (k = 1; k <= PRE_TAPS; k++) {
+      feedback += f->dfe[k - 1] * f->line[k] / RXD_HALF;
+    }
+    line = a - feedback / (1 << RXD_S_SHIFT);
+    line -= 65536.0 * float_floor((line + 32768.0) / 65536.0);
+  }
+  if (f->detector == FLOAT_DETECTOR_REFERENCE) {
+    detector = (f->line_last * reference - line * f->ref_last) /
+               (1 << RXD_DETECTOR_SHIFT);
+  } else if (f->detector == FLOAT_DETECTOR_BALANCE && c->ref_tap > 0 &&
+             c->ref_tap < FFE_TAPS - 1) {
+    detector = f->balance_sign * 8192.0 *
+               (f->ffe[c->ref_tap - 1] - f->ffe[c->ref_tap + 1]) / c->ref_value;
+  } else {
+    detector = (f->a_last * *y - a * f->y_last) / (1 << RXD_DETECTOR_SHIFT);
+  }
+  f->ref_last = reference;
+  f->line_last = line;
+  memmove(&f->line[2], &f->line[1], (PRE_TAPS - 1) * sizeof(f->line[0]));
+  f->line[1] = line;
   if (rxd_state_clears_timing(state)) {
     f->theta = 0.0;
     f->integ = 0.0;
