@@ -40,7 +40,7 @@ g_e         1.38
 
 A loop of length l is the two-port with gamma = sqrt((R + jwL)(G + jwC)),
 Z_0 = sqrt((R + jwL) / (G + jwC)), A = D = cosh(gamma l),
-B = Z_0 sinh(gamma l) and C = sinh(gamma l) / Z_0. The three test loops
+B = Z_0 sinh(gamma l) and C = sinh(gamma l) / Z_0. The four test loops
 are:
 
 ======== ========= ===================================== ==========
@@ -49,11 +49,14 @@ Loop     Length    Insertion loss at 500 kHz and 1 MHz   RX_GAIN
 Short    0.5 km    7.2 dB, 10.3 dB                       1.0
 Medium   1.5 km    21.4 dB, 30.7 dB                      1.0
 Long     3.0 km    42.7 dB, 61.3 dB                      2.0
+Reach    1.7 km    24.3 dB, 34.8 dB                      1.0
 ======== ========= ===================================== ==========
 
 The insertion losses are those of the model between 135 ohm terminations
 and serve as a check of the generator. The last column is the receiver gain
-that the loop tests program.
+that the loop tests program. The ERLE tests use the short, medium and long
+loops. The reach loop is the longest loop that carries data at 3 bits per
+symbol (section Link bound and rates), because the long loop carries none.
 
 Line interface
 --------------
@@ -193,18 +196,18 @@ Generator results
 The generator prints these results for the test loops, with the canceller's
 d_0 taken at DAC phase 2 and d_1 at DAC phase 0 of the symbol:
 
-====================================== ============ ============ ============
-Result                                 Short        Medium       Long
-====================================== ============ ============ ============
-Largest sum of :math:`|c_{q,k}|`       0.296        0.316        0.619
-Echo energy beyond the 384-tap span    -88.2 dB     -80.3 dB     -69.5 dB
-Echo above one ADC LSB                 59.9 dB      59.7 dB      59.6 dB
-Least-squares ERLE, linear echo        59.4 dB      59.2 dB      58.7 dB
-Least-squares ERLE, training, d_0      59.8 dB      59.6 dB      59.2 dB
-Least-squares ERLE, training, d_1      59.5 dB      59.3 dB      58.9 dB
-Same, clipping shaper, d_0             57.1 dB      57.4 dB      57.3 dB
-Same, clipping shaper, d_1             48.4 dB      48.2 dB      48.2 dB
-====================================== ============ ============ ============
+====================================== ======== ======== ======== ========
+Result                                 Short    Medium   Long     Reach
+====================================== ======== ======== ======== ========
+Largest sum of :math:`|c_{q,k}|`       0.296    0.316    0.619    0.316
+Echo energy beyond the 384-tap span    -88.2 dB -80.3 dB -69.5 dB -78.9 dB
+Echo above one ADC LSB                 59.9 dB  59.7 dB  59.6 dB  59.7 dB
+Least-squares ERLE, linear echo        59.4 dB  59.2 dB  58.7 dB  59.1 dB
+Least-squares ERLE, training, d_0      59.8 dB  59.6 dB  59.2 dB  59.6 dB
+Least-squares ERLE, training, d_1      59.5 dB  59.3 dB  58.9 dB  59.3 dB
+Same, clipping shaper, d_0             57.1 dB  57.4 dB  57.3 dB  57.4 dB
+Same, clipping shaper, d_1             48.4 dB  48.2 dB  48.2 dB  48.2 dB
+====================================== ======== ======== ======== ========
 
 With 2-PAM training the test shaper reaches 0.491 of full scale and no DAC
 sample saturates. The clipping shaper reaches 1.125 of full scale, and
@@ -213,3 +216,68 @@ symbols of the master training sequence through the shaper, with the DAC's
 rounding and saturation and the ADC noise and rounding. The linear row takes
 the echo and the noise alone. Run ``make loops`` to write the tables again
 and print these results.
+
+Link bound and rates
+--------------------
+
+Each test loop is assigned the rate that the link must carry on it. The
+rate follows from the loop's bound, the slicer MSE that a floating-point
+receiver of the design's structure reaches on the loop: a 32-tap T/2
+equalizer and a 64-tap feedback equalizer with correct past decisions,
+solved for minimum MSE at the best sampling phase.
+
+The generator forms the symbol response of the channel and of the NEXT of
+the three sibling pairs through the test shaper, from the responses of
+steps 1 and 2 before rounding. It samples them at T/2 at 32 phases across a
+symbol and solves the Wiener equations at each phase for every decision
+delay that keeps the cursor inside the equalizer's span. The symbols of the
+far end and of the disturbers have the power of the precoder's output (1/3,
+uniform on [-1, 1)). The noise is one ADC LSB plus the ADC rounding
+(LSB^2 / 12). The NEXT is sampled at the same phase as the channel. The MSE
+is taken unbiased, that is divided by the cursor of the solution, because
+the precoder needs a cursor of 1. The residual echo and the rounding of the
+DAC, the coefficients and the exported taps are left out. The bound of a
+loop is that of its worst pair, each pair at its own best phase.
+
+A rate of b bits per symbol needs the DATA slicer error at which an error
+event at the trellis code's free distance has a probability of 10^-6. The
+squared free distance is 11 times the squared level spacing 2^-b, so
+
+.. math::
+
+   \\sigma_b^2 = \\left(\\frac{\\sqrt{11}\\; 2^{-b}}{2 \\times 4.753}\\right)^2
+
+where Q(4.753) = 10^-6. A loop carries the highest rate whose need lies at
+least 3 dB above its bound. The reach loop is the longest loop, on a grid of
+0.05 km between the medium and the long loop, whose bound carries 3 bits.
+The generator finds it by bisection and fails if it differs from the length
+listed under Loop.
+
+==== ============
+Bits Needed error
+==== ============
+3    -27.2 dB
+4    -33.2 dB
+5    -39.2 dB
+6    -45.3 dB
+==== ============
+
+``make loops`` prints these bounds and rates:
+
+======== ======================= ================= ==============
+Loop     Bound, worst pair       Other pairs       Rate
+======== ======================= ================= ==============
+Short    -48.1 dB (pair 3)       -48.6 to -50.2 dB 5 bits
+Medium   -34.4 dB (pair 2)       -34.7 to -36.5 dB 3 bits
+Long     -15.8 dB (pair 2)       -16.2 to -17.1 dB none
+Reach    -31.2 dB (pair 2)       -31.4 to -33.5 dB 3 bits
+======== ======================= ================= ==============
+
+The short loop misses 6 bits by 0.2 dB of the margin, and 4 bits on the
+medium loop would need 1.8 dB more. The NEXT of the long loop lies only 19
+to 23 dB below its channel, so no equalizer brings it near 3 bits.
+
+The reach loop has tables of its own (``echo_reach.mem``, ``channel_reach.mem``
+and ``b2b/reach``), and the tables of the other loops are unchanged. No
+ERLE test uses the reach loop. The bounds and the reach search add about two
+minutes to ``make loops``.

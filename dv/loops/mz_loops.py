@@ -6,7 +6,7 @@ import os
 import sys
 
 import numpy as np
-from scipy import signal
+from scipy import linalg, signal
 
 # Loop primary constants, 24 AWG polyethylene
 R_0C = 174.55888  # ohm/km
@@ -66,6 +66,7 @@ LOOPS = {
     "short": {"km": 0.5, "loss_db": (7.2, 10.3), "rx_gain": 1.0},
     "medium": {"km": 1.5, "loss_db": (21.4, 30.7), "rx_gain": 1.0},
     "long": {"km": 3.0, "loss_db": (42.7, 61.3), "rx_gain": 2.0},
+    "reach": {"km": 1.7, "loss_db": (24.3, 34.8), "rx_gain": 1.0},
 }
 LOSS_FREQS = (500e3, 1e6)
 LOSS_TOLERANCE_DB = 0.1
@@ -80,6 +81,19 @@ NEXT_PSD_EXP = 1.5
 POSTCURSOR_BASE = "short"
 POSTCURSOR_GAIN = 0.5
 B2B_DIR = "b2b"
+
+# Link bound: receiver structure, data-mode symbols and the rates' needs
+FFE_TAPS = 32
+FFE_SPAN = FFE_TAPS // 2
+DFE_TAPS = 64
+DATA_POWER = 1.0 / 3.0
+BOUND_PHASES = 32
+BOUND_MARGIN_DB = 3.0
+RATES = range(3, 7)
+FREE_DISTANCE_SQUARED = 11
+EVENT_Q = 4.7534  # Q(4.7534) = 1e-6
+REACH_RATE = 3
+REACH_STEP_KM = 0.05
 
 
 def primary_constants(f):
@@ -394,6 +408,93 @@ def b2b_tables(out_dir):
           f"at the peak")
 
 
+def symbol_response(line, km, shaper, name):
+    """Response at the ADC to one symbol of 1.0 through the test shaper, at T/256."""
+    _, kept, _ = table(line, km, name)
+    spread = np.zeros(SHAPER_TAPS * DAC_STEP)
+    spread[::DAC_STEP] = shaper / 2**SHAPER_FRAC
+    return signal.fftconvolve(spread, kept)
+
+
+def rate_need_db(bits):
+    """DATA slicer error at which a free-distance event has a probability of 1e-6."""
+    spacing = 2.0 ** -bits
+    sigma = np.sqrt(FREE_DISTANCE_SQUARED) * spacing / (2.0 * EVENT_Q)
+    return 10 * np.log10(sigma**2)
+
+
+def sample_matrix(response, phase):
+    """Rows: equalizer inputs u_j(n), at nT + phase - jT/2. Columns: x(n - k)."""
+    symbols = (response.size + FFE_TAPS * STEPS_PER_SYMBOL // 2) // STEPS_PER_SYMBOL + 1
+    k = np.arange(symbols)
+    j = np.arange(FFE_TAPS)
+    index = k[None, :] * STEPS_PER_SYMBOL + phase - j[:, None] * (STEPS_PER_SYMBOL // 2)
+    valid = (index >= 0) & (index < response.size)
+    return np.where(valid, response[np.clip(index, 0, response.size - 1)], 0.0)
+
+
+def mmse_at_phase(channel, disturbers, phase):
+    """Unbiased MMSE of the 32-tap T/2 FFE and 64-tap DFE at one sampling phase,
+    over every decision delay that keeps the cursor inside the equalizer span."""
+    h = sample_matrix(channel, phase)
+    noise = np.eye(FFE_TAPS) * (NOISE_RMS**2 + ADC_LSB**2 / 12.0)
+    for response in disturbers:
+        g = sample_matrix(response, phase)
+        noise += DATA_POWER * g @ g.T
+    peak = int(np.argmax(np.abs(h).sum(axis=0)))
+    best = np.inf
+    for delay in range(max(peak - FFE_SPAN, 0), min(peak + FFE_SPAN, h.shape[1] - 1)):
+        # Leave the postcursors that the DFE cancels out of the covariance
+        rest = np.ones(h.shape[1], dtype=bool)
+        rest[delay + 1 : delay + 1 + DFE_TAPS] = False
+        covariance = DATA_POWER * h[:, rest] @ h[:, rest].T + noise
+        weights = linalg.solve(covariance, DATA_POWER * h[:, delay], assume_a="pos")
+        cursor = h[:, delay] @ weights
+        mse = DATA_POWER * (1.0 - cursor) / cursor
+        best = min(best, mse)
+    return best
+
+
+def link_bound(km, shaper):
+    """Best-phase bound of the worst pair, its phase, and the bound of every pair."""
+    channel = symbol_response(channel_line, km, shaper, f"bound channel {km}")
+    per_pair = []
+    for pair in range(PAIRS):
+        disturbers = [
+            symbol_response(next_line(pair, q), km, shaper, f"bound next {km} {pair}{q}")
+            for q in range(PAIRS)
+            if q != pair
+        ]
+        phases = np.arange(BOUND_PHASES) * (STEPS_PER_SYMBOL // BOUND_PHASES)
+        mse = [mmse_at_phase(channel, disturbers, int(p)) for p in phases]
+        best = int(np.argmin(mse))
+        per_pair.append((10 * np.log10(mse[best]), int(phases[best])))
+    worst = max(range(PAIRS), key=lambda p: per_pair[p][0])
+    return per_pair[worst][0], worst, per_pair
+
+
+def loop_rate(bound_db):
+    """Highest rate whose need lies at least the margin above the bound, or None."""
+    fitting = [b for b in RATES if rate_need_db(b) - bound_db >= BOUND_MARGIN_DB]
+    return max(fitting) if fitting else None
+
+
+def reach_length(shaper, short_km, long_km):
+    """Longest length on the search grid whose bound carries the reach rate."""
+    limit = rate_need_db(REACH_RATE) - BOUND_MARGIN_DB
+    low = int(round(short_km / REACH_STEP_KM))
+    high = int(round(long_km / REACH_STEP_KM))
+    while high - low > 1:
+        middle = (low + high) // 2
+        bound_db, _, _ = link_bound(middle * REACH_STEP_KM, shaper)
+        print(f"mz_loops: reach search: {middle * REACH_STEP_KM:.2f} km, bound {bound_db:.1f} dB")
+        if bound_db <= limit:
+            low = middle
+        else:
+            high = middle
+    return low * REACH_STEP_KM
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the test loop tables.")
     parser.add_argument("--out", default=os.path.join("dv", "tests", "cases"))
@@ -490,6 +591,33 @@ def main():
 
     if args.b2b:
         b2b_tables(args.out)
+
+    # Bound and rate of every loop
+    print(f"mz_loops: DATA error needed per rate: "
+          f"{', '.join(f'{b} bits {rate_need_db(b):.1f} dB' for b in RATES)}")
+    rates = {}
+    for name, loop in LOOPS.items():
+        bound_db, worst, per_pair = link_bound(loop["km"], shaper)
+        rates[name] = loop_rate(bound_db)
+        detail = ", ".join(
+            f"pair {p} {b:.1f} dB at {phase}/256" for p, (b, phase) in enumerate(per_pair)
+        )
+        carried = f"{rates[name]} bits" if rates[name] else "no rate"
+        print(f"mz_loops: {name} bound: {detail}")
+        print(f"mz_loops: {name} bound {bound_db:.1f} dB (pair {worst}), carries {carried}")
+
+    # Check the reach loop against the search
+    if rates["long"] is None:
+        reach = reach_length(shaper, LOOPS["medium"]["km"], LOOPS["long"]["km"])
+        listed = LOOPS["reach"]["km"]
+        status = "ok" if abs(reach - listed) < REACH_STEP_KM / 2 else "MISMATCH"
+        if status != "ok" or rates["reach"] != REACH_RATE:
+            failed = True
+        print(f"mz_loops: longest loop carrying {REACH_RATE} bits: {reach:.2f} km, "
+              f"listed {listed} km, {status}")
+    else:
+        print("mz_loops: the long loop carries a rate, so the reach loop is not needed")
+        failed = True
 
     if failed:
         print("mz_loops: FAILED")
