@@ -49,7 +49,7 @@
 
 static const int gear_mu[GEARS] = {43690, 21845, 10923, 2731};
 static const int gear_length = 1536;
-static const char *const detector_names[] = {"y", "reference", "balance"};
+static const char *const detector_names[] = {"y", "reference", "balance", "gradient"};
 
 typedef struct {
   const char *loop;
@@ -121,7 +121,7 @@ static int planned_state(int chip, long n, const long *starts) {
 
 static void usage(const char *program) {
   fprintf(stderr,
-          "usage: %s [-loop NAME] [-seed N] [-bits 3..6] [-detector y|reference|balance]\n"
+          "usage: %s [-loop NAME] [-seed N] [-bits 3..6] [-detector y|reference|balance|gradient]\n"
           "          [-kp 0..16] [-leak 0..40] [-sign 1|-1] [-data N] [-starts N] [-fixed N]\n"
           "          [-no-next]\n",
           program);
@@ -252,7 +252,8 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
           long long instant = end->tau + (hold ? 0 : (long long)UNITS_PER_THETA * end->theta_word);
           long long value;
           mz_b2b_adc(c, p, nominal, instant, s->with_next, &echo, &far_signal, &next);
-          value = ((echo + far_signal + next) >> TABLE_SHIFT) + llround(NOISE_SD * mz_b2b_gaussian());
+          value = (echo + far_signal + next) >> TABLE_SHIFT;
+          value += llround(NOISE_SD * mz_b2b_gaussian());
           value = (value + (1 << (ADC_SHIFT - 1))) >> ADC_SHIFT;
           samples[i] = value > 32767 ? 32767 : value < -32768 ? -32768 : (int)value;
         }
@@ -354,7 +355,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-detector") && i + 1 < argc) {
       const char *name = argv[++i];
       s.detector = -1;
-      for (int d = 0; d < 3; d++) {
+      for (int d = 0; d < 4; d++) {
         if (!strcmp(name, detector_names[d])) s.detector = d;
       }
     } else {

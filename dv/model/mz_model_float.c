@@ -127,7 +127,8 @@ static double float_echo_half(float_model *f, int q, double xf_new,
 #define FLOAT_DETECTOR_Y 0
 #define FLOAT_DETECTOR_REFERENCE 1
 #define FLOAT_DETECTOR_BALANCE 2
-#define FLOAT_DETECTORS 3
+#define FLOAT_DETECTOR_GRADIENT 3
+#define FLOAT_DETECTORS 4
 
 void mz_model_float_timing(int pair, int detector, int leak_shift,
                            int balance_sign) {
@@ -135,7 +136,7 @@ void mz_model_float_timing(int pair, int detector, int leak_shift,
 
   if (!pair_get(pair, "mz_model_float_timing: bad pair")) return;
   if (detector < 0 || detector >= FLOAT_DETECTORS) {
-    model_error("mz_model_float_timing: detector not 0 to 2", pair, detector);
+    model_error("mz_model_float_timing: detector not 0 to 3", pair, detector);
     return;
   }
   if (leak_shift < 0 || leak_shift > 62) {
@@ -307,6 +308,15 @@ void mz_model_float_symbol(int pair, int state, int d1, int d0,
   if (f->detector == FLOAT_DETECTOR_REFERENCE) {
     detector = (f->line_last * reference - line * f->ref_last) /
                (1 << RXD_DETECTOR_SHIFT);
+  } else if (f->detector == FLOAT_DETECTOR_GRADIENT) {
+    /* Step the phase down the slope of e^2, with dz/dTheta from the central
+       differences of the equalizer's inputs */
+    double slope = 0.0;
+    for (j = 1; j < FFE_TAPS - 1; j++) {
+      slope += f->ffe[j] * (float_input(f, j - 1) - float_input(f, j + 1));
+    }
+    slope /= 1 << RXD_FFE_SHIFT;
+    detector = -*e * slope / (1 << RXD_DETECTOR_SHIFT);
   } else if (f->detector == FLOAT_DETECTOR_BALANCE && c->ref_tap > 0 &&
              c->ref_tap < FFE_TAPS - 1) {
     detector = f->balance_sign * 8192.0 *
