@@ -49,6 +49,8 @@
 
 static const int gear_mu[GEARS] = {43690, 21845, 10923, 2731};
 static const int gear_length = 1536;
+static const char *const state_names[] = {"IDLE", "SILENCE", "ECHO_TRAIN", "FAR_TRAIN",
+                                          "DUPLEX_TRAIN", "DFE_EXPORT", "SWITCHOVER", "DATA"};
 static const char *const detector_names[] = {"y", "reference", "balance", "gradient"};
 
 typedef struct {
@@ -57,10 +59,12 @@ typedef struct {
   int bits;
   int detector;
   int kp;
+  int kp_track;
   int leak;
   int sign;
   int data_symbols;
   int with_next;
+  int trace;
 } study;
 
 typedef struct {
@@ -87,6 +91,7 @@ typedef struct {
   long long data_high;
   int tracking;
   int last_word;
+  double e_mean;
 } timing_end;
 
 typedef struct {
@@ -122,8 +127,9 @@ static int planned_state(int chip, long n, const long *starts) {
 static void usage(const char *program) {
   fprintf(stderr,
           "usage: %s [-loop NAME] [-seed N] [-bits 3..6] [-detector y|reference|balance|gradient]\n"
-          "          [-kp 0..16] [-leak 0..40] [-sign 1|-1] [-data N] [-starts N] [-fixed N]\n"
-          "          [-no-next]\n",
+          "          [-kp 0..16] [-kp-track 0..16] [-leak 0..40] [-sign 1|-1] [-data N] [-starts N]\n"
+          "          [-fixed N] [-offset U]\n"
+          "          [-no-next] [-trace]\n",
           program);
   exit(2);
 }
@@ -224,6 +230,14 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
       }
     }
 
+    /* Lower the loop gain for tracking */
+    if (n == starts[3] && s->kp_track != s->kp) {
+      for (int m = 0; m < ENDS; m++) {
+        mz_model_rxd_set_timing(m, s->kp_track, 0, 0);
+        mz_model_float_config(m);
+      }
+    }
+
     /* Receive symbol n */
     for (int c = 0; c < CHIPS; c++) {
       long since = state[c] == ST_FAR_TRAIN || state[c] == ST_ECHO_TRAIN
@@ -289,6 +303,15 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
           if (end->phase > end->high) end->high = end->phase;
         }
 
+        /* Print the phase and the smoothed error now and then */
+        end->e_mean += (e * e - end->e_mean) / 256.0;
+        if (s->trace && !hold && (n % 500 == 0 || n == last)) {
+          printf("symbol %ld %s pair %d: %s, phase %+.4f symbol, mean e^2 %.1f dB\n", n,
+                 c ? "slave" : "master", p, state_names[state[c]],
+                 (double)(end->tau + (long long)UNITS_PER_THETA * end->phase) / UNITS_PER_SYMBOL,
+                 mz_b2b_db(end->e_mean));
+        }
+
         /* Measure DATA */
         if (n == starts[6] + SETTLE) end->data_low = end->data_high = end->phase;
         if (n >= starts[6] + SETTLE && data_mode) {
@@ -333,8 +356,9 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
 }
 
 int main(int argc, char **argv) {
-  study s = {"short", 1, 3, 0, 12, 0, 1, 2000, 1};
+  study s = {"short", 1, 3, 0, 12, -1, 0, 1, 2000, 1, 0};
   int start_count = 8;
+  long long first_offset = 0;
   int fixed_count = 16;
   end_result loop_runs[MAX_RUNS][ENDS];
   end_result fixed_runs[MAX_RUNS][ENDS];
@@ -346,12 +370,15 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-seed") && i + 1 < argc) s.seed = (unsigned)atoi(argv[++i]);
     else if (!strcmp(argv[i], "-bits") && i + 1 < argc) s.bits = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-kp") && i + 1 < argc) s.kp = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "-kp-track") && i + 1 < argc) s.kp_track = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-leak") && i + 1 < argc) s.leak = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-sign") && i + 1 < argc) s.sign = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-data") && i + 1 < argc) s.data_symbols = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-starts") && i + 1 < argc) start_count = atoi(argv[++i]);
     else if (!strcmp(argv[i], "-fixed") && i + 1 < argc) fixed_count = atoi(argv[++i]);
+    else if (!strcmp(argv[i], "-offset") && i + 1 < argc) first_offset = atoll(argv[++i]);
     else if (!strcmp(argv[i], "-no-next")) s.with_next = 0;
+    else if (!strcmp(argv[i], "-trace")) s.trace = 1;
     else if (!strcmp(argv[i], "-detector") && i + 1 < argc) {
       const char *name = argv[++i];
       s.detector = -1;
@@ -362,14 +389,17 @@ int main(int argc, char **argv) {
       usage(argv[0]);
     }
   }
-  if (s.bits < 3 || s.bits > 6 || s.detector < 0 || s.kp < 0 || s.kp > 16 || s.leak < 0 ||
+  if (s.kp_track < 0) s.kp_track = s.kp;
+  if (s.bits < 3 || s.bits > 6 || s.detector < 0 || s.kp < 0 || s.kp > 16 || s.kp_track > 16 ||
+      s.leak < 0 ||
       s.leak > 40 || s.data_symbols < 1 || start_count < 0 || start_count > MAX_RUNS ||
-      fixed_count < 0 || fixed_count > MAX_RUNS) {
+      fixed_count < 0 || fixed_count > MAX_RUNS || first_offset < 0 ||
+      first_offset >= UNITS_PER_SYMBOL) {
     usage(argv[0]);
   }
-  printf("%s loop, %d bits, seed %u, detector %s, KP %d, I_EN clear, leak shift %d, "
-         "sign %d, NEXT %s\n",
-         s.loop, s.bits, s.seed, detector_names[s.detector], s.kp, s.leak, s.sign,
+  printf("%s loop, %d bits, seed %u, detector %s, KP %d then %d from DUPLEX_TRAIN, I_EN clear, "
+         "leak shift %d, sign %d, NEXT %s\n",
+         s.loop, s.bits, s.seed, detector_names[s.detector], s.kp, s.kp_track, s.leak, s.sign,
          s.with_next ? "from one sibling pair" : "off");
   printf("segments of %d symbols, DUPLEX_TRAIN %d, DFE_EXPORT %d, SWITCHOVER %d, DATA %d + %d\n",
          SEGMENT, DUPLEX, EXPORT, SWITCHOVER, SETTLE, s.data_symbols);
@@ -391,7 +421,8 @@ int main(int argc, char **argv) {
 
   /* Run the loop from each start */
   for (int k = 0; k < start_count; k++) {
-    long long offset = (long long)k * UNITS_PER_SYMBOL / start_count;
+    long long offset = (first_offset + (long long)k * UNITS_PER_SYMBOL / start_count) %
+                       UNITS_PER_SYMBOL;
     if (run(&s, offset, 0, loop_runs[k]) != 0) {
       printf("FAIL: run from %.4f symbol did not complete\n", (double)offset / UNITS_PER_SYMBOL);
       return 1;
