@@ -151,6 +151,151 @@ show Theta(n) and I(n) from slot 44.
 The detector multiplies y(n) and a(n) in the slot in which they arrive
 (slot 40), so the decision unit must drive them straight from flops.
 
+Detector study
+~~~~~~~~~~~~~~
+
+This subsection is a proposal under study. The fixed-point model and the
+design implement only the detector above.
+
+The detector above takes its error from y(n). Once the equalizer adapts, it
+nulls the precursor of y(n) at any sampling phase, because a T/2 equalizer
+can rebuild its target at any phase. The detector then keeps no restoring
+force, and the phase wanders on the medium and long loops. A replacement
+must take its error from something that the equalizer's adaptation cannot
+null. It must meet these requirements on every test loop, through
+SWITCHOVER and DATA at the loop's rate (test loop specification, section
+Link bound and rates), with every loop adapting in every state from
+FAR_TRAIN to DATA:
+
+- one lock point, reached from any start across a symbol
+- a DATA slicer error within 1 dB of that at the best fixed phase
+- a phase word that stays within 4,096 (1/16 symbol) peak to peak from the
+  end of the pair's first FAR_TRAIN to the end of DATA
+
+Four detectors were compared on the floating-point model. R is the
+reference tap and f_R its value, and each m(n) is scaled like the present
+one before the loop gain.
+
+============== ==============================================================
+Detector       m(n)
+============== ==============================================================
+y              The present detector.
+Reference path a'(n-1) p(n) - a'(n) p(n-1), with p(n) = f_R u_R(n), the product
+               of the reference tap, whose response never adapts. a'(n) is
+               the symbol on the line: a(n) in training, and in data mode
+               the far end's precoder output rebuilt from the tentative
+               decision and the exported taps, a(n) minus the sum of
+               b_k a'(n-k), wrapped into [-1, 1).
+Tap balance    2^13 (f_{R-1} - f_{R+1}) / f_R. Every adapted equalizer tap
+               also leaks by f_j 2^-14 at each update, which ties the taps to
+               the phase.
+Gradient       -e(n) times the sum over j = 1 to 30 of
+               f_j (u_{j-1}(n) - u_{j+1}(n)), the slope of e(n)^2 against the
+               sampling phase. Because the reference tap is fixed, the slicer
+               MSE of the adapted equalizer still depends on the phase, and
+               the slope vanishes only at its minimum.
+============== ==============================================================
+
+``make b2b-model B2B_MODEL_PROGRAM=timing`` runs the floating-point receive
+chain of the C model (echo canceller, equalizer, feedback equalizer and
+timing loop) on two chips of two pairs each, through the back-to-back
+channel with the NEXT of one sibling pair and the ADC noise, seed 1. Its
+phase words move the samples. The transmitters and precoders are those of
+the fixed-point model, and each precoder is loaded with the floating-point
+feedback taps of its far end. Segments 2 to 4 last 4,000 symbols,
+DUPLEX_TRAIN 5,000, DFE_EXPORT 1,200 and SWITCHOVER 1,500, in which the far
+end finishes its frame, sends its marker and then data. DATA lasts 2,500
+symbols, and the last 2,000 are measured. A receiver enters data mode when
+the far end's first DATA symbol arrives, which stands in for the marker.
+The reference tap gives the unit cursor (clamped below 32 on the long loop),
+the equalizer's step shift is 6 on the short loop and 2 on the others, and
+``I_EN`` is clear. Each detector starts from 8 offsets, k/8 of a symbol, and
+each run has four ends. The best fixed phase of an end is the best of 8 runs
+with the phase held at k/8 of a symbol. The DATA error is y(n) against the
+far end's level at the best lag, modulo 2. For example:
+
+.. code-block:: sh
+
+   make b2b-model B2B_MODEL_PROGRAM=timing B2B_MODEL_LOOP=medium \
+     B2B_MODEL_ARGS="-bits 3 -detector gradient -kp 12 -starts 8 -fixed 8"
+
+The table gives, for each loop and detector over its 8 starts and 32 ends,
+the lock points as a fraction of a symbol (the arc that holds every end's
+final phase, or none when that arc is wider than 1/4 symbol), the ends
+whose phase moved by a symbol or more, the DATA error in dB, the worst end
+against its own best fixed phase in dB with the count of ends within 1 dB,
+and the largest wander after the first FAR_TRAIN and in DATA in phase
+words. K_P 12/8 is the gradient with ``KP`` lowered from 12 to 8 at the
+start of DUPLEX_TRAIN. The loops' rates are 5 bits on the short loop and
+3 bits on the medium and reach loops. The long loop carries no rate and ran
+at 3 bits.
+
+====== ========== ==== ============ ===== ============== ========= =========== ======= =======
+Loop   Detector   K_P  Lock points  Slips DATA error     Worst end Within 1 dB Wander  In DATA
+====== ========== ==== ============ ===== ============== ========= =========== ======= =======
+Short  Best fixed      0.5                -36.0 to -38.8
+Short  y          12   0.54 to 0.66 0     -16.7 to -38.6 +21.2     12 of 32    6,423   517
+Short  Reference  10   0.70 to 0.75 0     -24.0 to -34.3 +13.3     0 of 32     5,267   2,341
+Short  Balance    6    none         0     -13.6 to -34.1 +23.7     0 of 32     23,212  3,779
+Short  Gradient   12   0.58 to 0.65 0     -9.3 to -38.3  +28.9     13 of 32    2,619   427
+Short  Gradient   12/8 0.58 to 0.65 0     -9.9 to -38.9  +27.4     13 of 32    1,555   24
+Medium Best fixed      0.75, 0.875        -22.1 to -24.0
+Medium y          12   none         16    -7.4 to -15.8  +16.5     0 of 32     73,666  1,651
+Medium Reference  10   0.37 to 0.53 0     -5.0 to -13.1  +18.9     0 of 32     15,603  9,345
+Medium Balance    6    none         0     -5.0 to -20.7  +18.6     0 of 32     16,575  2,512
+Medium Gradient   12   0.90 to 0.97 0     -16.1 to -21.3 +7.9      0 of 32     11,288  1,488
+Medium Gradient   12/8 0.91 to 0.04 0     -16.8 to -21.5 +7.2      2 of 32     8,947   85
+Reach  Best fixed      0.875              -19.2 to -20.9
+Reach  y          12   none         25    -5.7 to -14.5  +15.1     0 of 32     136,820 1,936
+Reach  Reference  10   none         0     -5.3 to -10.2  +14.9     0 of 32     37,507  6,867
+Reach  Balance    6    none         0     -4.9 to -19.2  +15.3     2 of 32     10,146  1,737
+Reach  Gradient   12   none         0     -4.9 to -17.7  +15.2     0 of 32     46,565  1,962
+Reach  Gradient   12/8 0.00 to 0.15 0     -6.5 to -18.4  +14.4     4 of 32     25,582  72
+Long   Best fixed      any                -5.2 to -5.8
+Long   y          12   none         11    -4.9 to -6.7   +0.8      32 of 32    72,035  3,044
+Long   Reference  10   none         3     -4.9 to -6.2   +0.8      32 of 32    85,079  17,043
+Long   Balance    6    none         0     -5.2 to -5.8   +0.3      32 of 32    816     147
+Long   Gradient   12   none         0     -4.9 to -6.0   +0.8      32 of 32    59,356  4,218
+====== ========== ==== ============ ===== ============== ========= =========== ======= =======
+
+No detector meets the requirements on any loop, so none is proposed for the
+fixed-point model yet, and the present detector stays as specified. The
+figures show three limits:
+
+- The gradient comes closest on the short loop. Every start ends in one
+  region 0.07 symbol wide, about 0.1 symbol after the best fixed phase, and
+  with ``KP`` lowered to 8 from DUPLEX_TRAIN on, the wander stays within
+  1,555 words and within 24 words in DATA. But only 13 of 32 ends come
+  within 1 dB of their best fixed phase. From a start at 5/8 of a symbol
+  the phase stays within 0.01 symbol of its start, yet DUPLEX_TRAIN
+  misconverges on every end (training MSE -16.5 to -22.3 dB, also with the
+  present detector), where the run held at that phase trains to -35 dB. The
+  cause lies in DUPLEX_TRAIN rather than in the loop and is not yet found.
+  At the loop's 5 bits no end reaches the -39.2 dB that the rate needs, not
+  even at the best fixed phase.
+- On the medium and reach loops the equalizer reaches only -19 to -24 dB at
+  the best fixed phase, 10 to 12 dB above the loops' bounds and short of the
+  -27.2 dB that 3 bits need. Without NEXT the medium loop gives the same
+  figures within 0.5 dB, so the limit lies in the receiver's adaptation and
+  not in the timing loop. The gradient holds one lock region on the
+  medium loop, within 0.1 symbol of the best fixed phase, but drifts by
+  about 0.1 symbol in DUPLEX_TRAIN as the equalizer converges, which breaks
+  the wander bound.
+- The reference path locks to one phase on the short loop, but that is the
+  phase where the raw pulse's first precursor and postcursor are equal,
+  0.2 symbol after the best one. On the longer loops the pulse's long tail
+  moves it further. The tap balance does not pull the phase to one point,
+  and on the short loop every end finishes at least 3.2 dB above its best
+  fixed phase.
+
+On the long loop no detector and no fixed phase carries data, because the
+loop carries no rate. Its row shows only that every detector keeps the same
+error, and that the balance detector holds the phase still.
+
+Not yet run: seeds other than 1, NEXT from three sibling pairs (the model
+holds two pairs per chip), the segment lengths of the startup
+specification, a finer grid of fixed phases, and the fixed-point model.
+
 Decision unit in training
 -------------------------
 

@@ -362,7 +362,6 @@ int main(int argc, char **argv) {
   int fixed_count = 16;
   end_result loop_runs[MAX_RUNS][ENDS];
   end_result fixed_runs[MAX_RUNS][ENDS];
-  int failures = 0;
 
   /* Read the options */
   for (int i = 1; i < argc; i++) {
@@ -479,14 +478,18 @@ int main(int argc, char **argv) {
         first = next - (next >= 1.0 ? 1.0 : 0.0);
       }
     }
-    printf("summary %s pair %d: best held phase %.4f with DATA error %.1f dB, locks within "
-           "%.4f symbol from %.4f, worst DATA error %.1f dB (%+.1f dB), largest wander %lld, "
-           "in DATA %lld\n",
-           i / PAIRS ? "slave" : "master", i % PAIRS, best_phase, fixed_count ? best : 0.0,
-           start_count > 1 ? 1.0 - gap : 0.0, first, worst, fixed_count ? worst - best : 0.0,
-           wander, data_wander);
+    if (start_count == 0) {
+      printf("summary %s pair %d: best held phase %.4f with DATA error %.1f dB\n",
+             i / PAIRS ? "slave" : "master", i % PAIRS, best_phase, best);
+    } else {
+      printf("summary %s pair %d: best held phase %.4f with DATA error %.1f dB, locks within "
+             "%.4f symbol from %.4f, worst DATA error %.1f dB (%+.1f dB), largest wander %lld, "
+             "in DATA %lld\n",
+             i / PAIRS ? "slave" : "master", i % PAIRS, best_phase, fixed_count ? best : 0.0,
+             1.0 - gap, first, worst, fixed_count ? worst - best : 0.0, wander, data_wander);
+    }
     fflush(stdout);
   }
-  printf("%s: %d runs failed\n", failures ? "FAIL" : "done", failures);
-  return failures ? 1 : 0;
+  printf("done\n");
+  return 0;
 }
