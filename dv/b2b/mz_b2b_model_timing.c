@@ -37,6 +37,10 @@
 #define QUIET 50
 #define SEGMENT 4000
 #define DUPLEX 5000
+#define RESET_SEGMENT2 16384
+#define RESET_SEGMENT3 16384
+#define RESET_SEGMENT4 32768
+#define RESET_SEGMENT5 32768
 #define EXPORT 1200
 #define SWITCHOVER 1500
 #define PRELOAD_AFTER 100
@@ -65,6 +69,7 @@ typedef struct {
   int data_symbols;
   int with_next;
   int trace;
+  long segments[4];
 } study;
 
 typedef struct {
@@ -129,7 +134,7 @@ static void usage(const char *program) {
           "usage: %s [-loop NAME] [-seed N] [-bits 3..6] [-detector y|reference|balance|gradient]\n"
           "          [-kp 0..16] [-kp-track 0..16] [-leak 0..40] [-sign 1|-1] [-data N] [-starts N]\n"
           "          [-fixed N] [-offset U]\n"
-          "          [-no-next] [-trace]\n",
+          "          [-no-next] [-trace] [-reset-lengths]\n",
           program);
   exit(2);
 }
@@ -179,10 +184,10 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
 
   /* Place the segments */
   starts[0] = 1 + QUIET;
-  starts[1] = starts[0] + SEGMENT;
-  starts[2] = starts[1] + SEGMENT;
-  starts[3] = starts[2] + SEGMENT;
-  starts[4] = starts[3] + DUPLEX;
+  starts[1] = starts[0] + s->segments[0];
+  starts[2] = starts[1] + s->segments[1];
+  starts[3] = starts[2] + s->segments[2];
+  starts[4] = starts[3] + s->segments[3];
   starts[5] = starts[4] + EXPORT;
   starts[6] = starts[5] + SWITCHOVER;
   last = starts[6] + SETTLE + s->data_symbols - 1;
@@ -356,7 +361,7 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
 }
 
 int main(int argc, char **argv) {
-  study s = {"short", 1, 3, 0, 12, -1, 0, 1, 2000, 1, 0};
+  study s = {"short", 1, 3, 0, 12, -1, 0, 1, 2000, 1, 0, {SEGMENT, SEGMENT, SEGMENT, DUPLEX}};
   int start_count = 8;
   long long first_offset = 0;
   int fixed_count = 16;
@@ -378,6 +383,12 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-offset") && i + 1 < argc) first_offset = atoll(argv[++i]);
     else if (!strcmp(argv[i], "-no-next")) s.with_next = 0;
     else if (!strcmp(argv[i], "-trace")) s.trace = 1;
+    else if (!strcmp(argv[i], "-reset-lengths")) {
+      s.segments[0] = RESET_SEGMENT2;
+      s.segments[1] = RESET_SEGMENT3;
+      s.segments[2] = RESET_SEGMENT4;
+      s.segments[3] = RESET_SEGMENT5;
+    }
     else if (!strcmp(argv[i], "-detector") && i + 1 < argc) {
       const char *name = argv[++i];
       s.detector = -1;
@@ -400,8 +411,10 @@ int main(int argc, char **argv) {
          "leak shift %d, sign %d, NEXT %s\n",
          s.loop, s.bits, s.seed, detector_names[s.detector], s.kp, s.kp_track, s.leak, s.sign,
          s.with_next ? "from one sibling pair" : "off");
-  printf("segments of %d symbols, DUPLEX_TRAIN %d, DFE_EXPORT %d, SWITCHOVER %d, DATA %d + %d\n",
-         SEGMENT, DUPLEX, EXPORT, SWITCHOVER, SETTLE, s.data_symbols);
+  printf("segments 2 to 4 of %ld, %ld and %ld symbols, DUPLEX_TRAIN %ld, DFE_EXPORT %d, "
+         "SWITCHOVER %d, DATA %d + %d\n",
+         s.segments[0], s.segments[1], s.segments[2], s.segments[3], EXPORT, SWITCHOVER, SETTLE,
+         s.data_symbols);
 
   /* Run the held phases for the reference */
   for (int k = 0; k < fixed_count; k++) {
