@@ -268,8 +268,9 @@ figures show three limits:
   1,555 words and within 24 words in DATA. But only 13 of 32 ends come
   within 1 dB of their best fixed phase. From a start at 5/8 of a symbol
   the phase stays within 0.01 symbol of its start, yet DUPLEX_TRAIN
-  misconverges on every end (training MSE -16.5 to -22.3 dB, also with the
-  present detector), where the run held at that phase trains to -35 dB. The
+  misconverges on every end (training MSE -15.8 to -22.3 dB, also with the
+  present detector), where the run held at that phase trains to -35.0 to
+  -38.5 dB. The
   cause lies in DUPLEX_TRAIN rather than in the loop and is not yet found.
   At the loop's 5 bits no end reaches the -39.2 dB that the rate needs, not
   even at the best fixed phase.
@@ -278,13 +279,14 @@ figures show three limits:
   -27.2 dB that 3 bits need. Without NEXT the medium loop gives the same
   figures within 0.5 dB, so the limit lies in the receiver's adaptation and
   not in the timing loop. The gradient holds one lock region on the
-  medium loop, within 0.1 symbol of the best fixed phase, but drifts by
-  about 0.1 symbol in DUPLEX_TRAIN as the equalizer converges, which breaks
+  medium loop, 0.03 to 0.2 symbol after the best fixed phases, but drifts by
+  up to 0.07 symbol in DUPLEX_TRAIN as the equalizer converges, which breaks
   the wander bound.
 - The reference path locks to one phase on the short loop, but that is the
   phase where the raw pulse's first precursor and postcursor are equal,
-  0.2 symbol after the best one. On the longer loops the pulse's long tail
-  moves it further. The tap balance does not pull the phase to one point,
+  0.2 symbol after the best one. On the medium loop it locks 0.3 symbol
+  before the best phase, and on the reach loop it has no single lock point.
+  The tap balance does not pull the phase to one point,
   and on the short loop every end finishes at least 3.2 dB above its best
   fixed phase.
 

@@ -245,7 +245,7 @@ squared free distance is 11 times the squared level spacing 2^-b, so
 
 .. math::
 
-   \\sigma_b^2 = \\left(\\frac{\\sqrt{11}\\; 2^{-b}}{2 \\times 4.753}\\right)^2
+   \sigma_b^2 = \left(\frac{\sqrt{11}\; 2^{-b}}{2 \times 4.753}\right)^2
 
 where Q(4.753) = 10^-6. A loop carries the highest rate whose need lies at
 least 3 dB above its bound. The reach loop is the longest loop, on a grid of
@@ -277,7 +277,6 @@ The short loop misses 6 bits by 0.2 dB of the margin, and 4 bits on the
 medium loop would need 1.8 dB more. The NEXT of the long loop lies only 19
 to 23 dB below its channel, so no equalizer brings it near 3 bits.
 
-The reach loop has tables of its own (``echo_reach.mem``, ``channel_reach.mem``
-and ``b2b/reach``), and the tables of the other loops are unchanged. No
-ERLE test uses the reach loop. The bounds and the reach search add about two
-minutes to ``make loops``.
+The reach loop has tables of its own (``echo_reach.mem``,
+``channel_reach.mem`` and ``b2b/reach``), which no ERLE test uses. The
+bounds and the reach search add about two minutes to ``make loops``.
