@@ -258,45 +258,72 @@ Long   Balance    6    none         0     -5.2 to -5.8   +0.3      32 of 32    8
 Long   Gradient   12   none         0     -4.9 to -6.0   +0.8      32 of 32    59,356  4,218
 ====== ========== ==== ============ ===== ============== ========= =========== ======= =======
 
-No detector meets the requirements on any loop, so none is proposed for the
-fixed-point model yet, and the present detector stays as specified. The
-figures show three limits:
+The shortened segments leave even the best fixed phase short of the rate
+on the medium and reach loops, so the present detector and the gradient at
+``KP`` 12/8 were also run with segments 2 to 5 at their reset lengths
+(16,384, 16,384, 32,768 and 32,768 symbols, option ``-reset-lengths``), with
+the best fixed phase measured again at those lengths:
 
-- The gradient comes closest on the short loop. Every start ends in one
-  region 0.07 symbol wide, about 0.1 symbol after the best fixed phase, and
-  with ``KP`` lowered to 8 from DUPLEX_TRAIN on, the wander stays within
-  1,555 words and within 24 words in DATA. But only 13 of 32 ends come
-  within 1 dB of their best fixed phase. From a start at 5/8 of a symbol
-  the phase stays within 0.01 symbol of its start, yet DUPLEX_TRAIN
-  misconverges on every end (training MSE -15.8 to -22.3 dB, also with the
-  present detector), where the run held at that phase trains to -35.0 to
-  -38.5 dB. The
-  cause lies in DUPLEX_TRAIN rather than in the loop and is not yet found.
-  At the loop's 5 bits no end reaches the -39.2 dB that the rate needs, not
-  even at the best fixed phase.
-- On the medium and reach loops the equalizer reaches only -19 to -24 dB at
-  the best fixed phase, 10 to 12 dB above the loops' bounds and short of the
-  -27.2 dB that 3 bits need. Without NEXT the medium loop gives the same
-  figures within 0.5 dB, so the limit lies in the receiver's adaptation and
-  not in the timing loop. The gradient holds one lock region on the
-  medium loop, 0.03 to 0.2 symbol after the best fixed phases, but drifts by
-  up to 0.07 symbol in DUPLEX_TRAIN as the equalizer converges, which breaks
-  the wander bound.
+====== ========== ==== ============ ===== ============== ========= =========== ========= =======
+Loop   Detector   K_P  Lock points  Slips DATA error     Worst end Within 1 dB Wander    In DATA
+====== ========== ==== ============ ===== ============== ========= =========== ========= =======
+Short  Best fixed      0.5, 0.625         -38.9 to -40.4
+Short  Gradient   12/8 0.57 to 0.64 0     -38.0 to -41.0 +1.4      28 of 32    555       28
+Medium Best fixed      0.75               -30.1 to -31.7
+Medium y          12   none         32    -6.7 to -15.2  +25.0     0 of 32     1,201,673 2,064
+Medium Gradient   12/8 0.68 to 0.89 0     -5.0 to -31.7  +26.7     15 of 32    12,823    117
+Reach  Best fixed      0.875              -25.0 to -27.1
+Reach  Gradient   12/8 0.71 to 0.95 0     -5.5 to -27.0  +21.6     15 of 32    16,259    122
+====== ========== ==== ============ ===== ============== ========= =========== ========= =======
+
+No detector meets the requirements on every loop, so none is proposed for
+the fixed-point model yet, and the present detector stays as specified. The
+gradient with ``KP`` lowered from 12 to 8 at the start of DUPLEX_TRAIN is
+the candidate to pursue:
+
+- On the short loop at the reset lengths it meets the lock and wander
+  requirements. Every start ends between 0.57 and 0.64 symbol, the phase
+  moves at most 555 words after the first FAR_TRAIN and 28 words in DATA.
+  28 of 32 ends lie within 1 dB of their best fixed phase, and the worst
+  1.4 dB above it. 17 of 32 ends miss the -39.2 dB that 5 bits need, as
+  does one end even at its best fixed phase.
+- On the medium loop at the reset lengths it carries 3 bits from 7 of the
+  8 starts (DATA error -27.8 to -31.7 dB, locks 0.80 to 0.89), while the
+  present detector slips on every end. But the slaves' phase moves 4,700 to
+  5,400 words after their first FAR_TRAIN, above the bound of 4,096, and
+  from a start at 7/8 of a symbol three ends misconverge in training (-11
+  to -14 dB). The run held at 5/8 of a symbol misconverges on three ends
+  too, so that failure lies in the training rather than in the loop.
+- The reach loop does not carry 3 bits even at its best fixed phase
+  (-25.0 to -27.1 dB against a bound of -31.2 dB). The gradient holds the
+  masters within 2,926 words but moves the slaves by 6,400 to 8,200 words,
+  and the start at 7/8 misconverges on both slave pairs.
+
+At the shortened lengths every candidate falls short:
+
+- On the medium and reach loops even the best fixed phase reaches only -19
+  to -24 dB, and without NEXT the medium loop gives the same figures within
+  0.5 dB, so the shortened training limits these loops more than the
+  timing loop does.
+
 - The reference path locks to one phase on the short loop, but that is the
   phase where the raw pulse's first precursor and postcursor are equal,
   0.2 symbol after the best one. On the medium loop it locks 0.3 symbol
   before the best phase, and on the reach loop it has no single lock point.
-  The tap balance does not pull the phase to one point,
-  and on the short loop every end finishes at least 3.2 dB above its best
-  fixed phase.
-
-On the long loop no detector and no fixed phase carries data, because the
-loop carries no rate. Its row shows only that every detector keeps the same
-error, and that the balance detector holds the phase still.
+- The tap balance does not pull the phase to one point, and on the short
+  loop every end finishes at least 3.2 dB above its best fixed phase.
+- From a start at 5/8 of a symbol on the short loop the phase stays within
+  0.01 symbol of its start, yet DUPLEX_TRAIN misconverges on every end
+  (training MSE -15.8 to -22.3 dB, with the present detector and the
+  gradient alike), where the run held at that phase trains to -35.0 to
+  -38.5 dB. At the reset lengths every start trains.
+- On the long loop no detector and no fixed phase carries data, because the
+  loop carries no rate. Its rows show only that every detector keeps the
+  same error, and that the balance detector holds the phase still.
 
 Not yet run: seeds other than 1, NEXT from three sibling pairs (the model
-holds two pairs per chip), the segment lengths of the startup
-specification, a finer grid of fixed phases, and the fixed-point model.
+holds two pairs per chip), the reference path and the tap balance at the
+reset lengths, a finer grid of fixed phases, and the fixed-point model.
 
 Decision unit in training
 -------------------------
