@@ -262,42 +262,51 @@ The shortened segments leave even the best fixed phase short of the rate
 on the medium and reach loops, so the present detector and the gradient at
 ``KP`` 12/8 were also run with segments 2 to 5 at their reset lengths
 (16,384, 16,384, 32,768 and 32,768 symbols, option ``-reset-lengths``), with
-the best fixed phase measured again at those lengths:
+the best fixed phase measured again at those lengths. In the rows marked
+early, each chip lowers ``KP`` to 8 at the end of its first FAR_TRAIN
+(option ``-track-early``) in place of the start of DUPLEX_TRAIN:
 
-====== ========== ==== ============ ===== ============== ========= =========== ========= =======
-Loop   Detector   K_P  Lock points  Slips DATA error     Worst end Within 1 dB Wander    In DATA
-====== ========== ==== ============ ===== ============== ========= =========== ========= =======
-Short  Best fixed      0.5, 0.625         -38.9 to -40.4
-Short  Gradient   12/8 0.57 to 0.64 0     -38.0 to -41.0 +1.4      28 of 32    555       28
-Medium Best fixed      0.75               -30.1 to -31.7
-Medium y          12   none         32    -6.7 to -15.2  +25.0     0 of 32     1,201,673 2,064
-Medium Gradient   12/8 0.68 to 0.89 0     -5.0 to -31.7  +26.7     15 of 32    12,823    117
-Reach  Best fixed      0.875              -25.0 to -27.1
-Reach  Gradient   12/8 0.71 to 0.95 0     -5.5 to -27.0  +21.6     15 of 32    16,259    122
-====== ========== ==== ============ ===== ============== ========= =========== ========= =======
+====== ========== ========== ============ ===== ============== ========= =========== ========= =======
+Loop   Detector   K_P        Lock points  Slips DATA error     Worst end Within 1 dB Wander    In DATA
+====== ========== ========== ============ ===== ============== ========= =========== ========= =======
+Short  Best fixed            0.5, 0.625         -38.9 to -40.4
+Short  Gradient   12/8       0.57 to 0.64 0     -38.0 to -41.0 +1.4      28 of 32    555       28
+Short  Gradient   12/8 early 0.57 to 0.64 0     -36.6 to -41.4 +2.5      28 of 32    264       39
+Medium Best fixed            0.75               -30.1 to -31.7
+Medium y          12         none         32    -6.7 to -15.2  +25.0     0 of 32     1,201,673 2,064
+Medium Gradient   12/8       0.68 to 0.89 0     -5.0 to -31.7  +26.7     15 of 32    12,823    117
+Medium Gradient   12/8 early 0.71 to 0.89 0     -5.0 to -31.7  +26.7     19 of 32    11,083    196
+Reach  Best fixed            0.875              -25.0 to -27.1
+Reach  Gradient   12/8       0.71 to 0.95 0     -5.5 to -27.0  +21.6     15 of 32    16,259    122
+Reach  Gradient   12/8 early 0.89 to 0.95 0     -23.6 to -28.0 +1.5      20 of 32    5,274     79
+====== ========== ========== ============ ===== ============== ========= =========== ========= =======
 
 No detector meets the requirements on every loop, so none is proposed for
 the fixed-point model yet, and the present detector stays as specified. The
-gradient with ``KP`` lowered from 12 to 8 at the start of DUPLEX_TRAIN is
-the candidate to pursue:
+gradient with ``KP`` lowered from 12 to 8 once the pair has acquired is the
+candidate to pursue:
 
 - On the short loop at the reset lengths it meets the lock and wander
-  requirements. Every start ends between 0.57 and 0.64 symbol, the phase
-  moves at most 555 words after the first FAR_TRAIN and 28 words in DATA.
-  28 of 32 ends lie within 1 dB of their best fixed phase, and the worst
-  1.4 dB above it. 17 of 32 ends miss the -39.2 dB that 5 bits need, as
-  does one end even at its best fixed phase.
+  requirements. Every start ends between 0.57 and 0.64 symbol, and the
+  phase moves at most 264 words after the first FAR_TRAIN (early) and 39
+  words in DATA. 28 of 32 ends lie within 1 dB of their best fixed phase,
+  the worst 2.5 dB above it. 16 of 32 ends miss the -39.2 dB that 5 bits
+  need, as does one end even at its best fixed phase.
 - On the medium loop at the reset lengths it carries 3 bits from 7 of the
-  8 starts (DATA error -27.8 to -31.7 dB, locks 0.80 to 0.89), while the
-  present detector slips on every end. But the slaves' phase moves 4,700 to
-  5,400 words after their first FAR_TRAIN, above the bound of 4,096, and
-  from a start at 7/8 of a symbol three ends misconverge in training (-11
-  to -14 dB). The run held at 5/8 of a symbol misconverges on three ends
-  too, so that failure lies in the training rather than in the loop.
+  8 starts (DATA error -27.6 to -31.7 dB, locks 0.83 to 0.89, wander at
+  most 3,039 words with the early gain change), while the present detector
+  slips on every end. From a start at 7/8 of a symbol three ends
+  misconverge in training (-11 to -14 dB). The run held at 5/8 of a symbol
+  misconverges on three ends too, so that failure lies in the training
+  rather than in the loop. With the gain changed at DUPLEX_TRAIN the
+  slaves move 4,700 to 5,400 words, above the bound.
 - The reach loop does not carry 3 bits even at its best fixed phase
-  (-25.0 to -27.1 dB against a bound of -31.2 dB). The gradient holds the
-  masters within 2,926 words but moves the slaves by 6,400 to 8,200 words,
-  and the start at 7/8 misconverges on both slave pairs.
+  (-25.0 to -27.1 dB against a bound of -31.2 dB). With the early gain
+  change every start trains and ends between 0.89 and 0.95 symbol, 20 of 32
+  ends lie within 1 dB of their best fixed phase, the worst 1.5 dB above
+  it, and the slaves move 4,120 to 5,274 words, just above the bound. The
+  lock point moves by 0.05 symbol with the start, because the MSE changes
+  little over that span.
 
 At the shortened lengths every candidate falls short:
 
@@ -323,7 +332,8 @@ At the shortened lengths every candidate falls short:
 
 Not yet run: seeds other than 1, NEXT from three sibling pairs (the model
 holds two pairs per chip), the reference path and the tap balance at the
-reset lengths, a finer grid of fixed phases, and the fixed-point model.
+reset lengths, the long loop at the reset lengths, a finer grid of fixed
+phases, and the fixed-point model.
 
 Decision unit in training
 -------------------------

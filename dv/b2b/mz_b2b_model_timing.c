@@ -70,6 +70,7 @@ typedef struct {
   int with_next;
   int trace;
   long segments[4];
+  int track_early;
 } study;
 
 typedef struct {
@@ -134,7 +135,7 @@ static void usage(const char *program) {
           "usage: %s [-loop NAME] [-seed N] [-bits 3..6] [-detector y|reference|balance|gradient]\n"
           "          [-kp 0..16] [-kp-track 0..16] [-leak 0..40] [-sign 1|-1] [-data N] [-starts N]\n"
           "          [-fixed N] [-offset U]\n"
-          "          [-no-next] [-trace] [-reset-lengths]\n",
+          "          [-no-next] [-trace] [-reset-lengths] [-track-early]\n",
           program);
   exit(2);
 }
@@ -235,11 +236,14 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
       }
     }
 
-    /* Lower the loop gain for tracking */
-    if (n == starts[3] && s->kp_track != s->kp) {
-      for (int m = 0; m < ENDS; m++) {
-        mz_model_rxd_set_timing(m, s->kp_track, 0, 0);
-        mz_model_float_config(m);
+    /* Lower the loop gain for tracking, from DUPLEX_TRAIN or from the end of
+       each chip's first FAR_TRAIN */
+    for (int c = 0; c < CHIPS; c++) {
+      long switch_at = s->track_early ? starts[c == 0 ? 2 : 1] : starts[3];
+      if (n != switch_at || s->kp_track == s->kp) continue;
+      for (int p = 0; p < PAIRS; p++) {
+        mz_model_rxd_set_timing(model_pair(c, p), s->kp_track, 0, 0);
+        mz_model_float_config(model_pair(c, p));
       }
     }
 
@@ -361,7 +365,7 @@ static int run(const study *s, long long offset, int hold, end_result *out) {
 }
 
 int main(int argc, char **argv) {
-  study s = {"short", 1, 3, 0, 12, -1, 0, 1, 2000, 1, 0, {SEGMENT, SEGMENT, SEGMENT, DUPLEX}};
+  study s = {"short", 1, 3, 0, 12, -1, 0, 1, 2000, 1, 0, {SEGMENT, SEGMENT, SEGMENT, DUPLEX}, 0};
   int start_count = 8;
   long long first_offset = 0;
   int fixed_count = 16;
@@ -383,6 +387,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-offset") && i + 1 < argc) first_offset = atoll(argv[++i]);
     else if (!strcmp(argv[i], "-no-next")) s.with_next = 0;
     else if (!strcmp(argv[i], "-trace")) s.trace = 1;
+    else if (!strcmp(argv[i], "-track-early")) s.track_early = 1;
     else if (!strcmp(argv[i], "-reset-lengths")) {
       s.segments[0] = RESET_SEGMENT2;
       s.segments[1] = RESET_SEGMENT3;
@@ -407,9 +412,10 @@ int main(int argc, char **argv) {
       first_offset >= UNITS_PER_SYMBOL) {
     usage(argv[0]);
   }
-  printf("%s loop, %d bits, seed %u, detector %s, KP %d then %d from DUPLEX_TRAIN, I_EN clear, "
+  printf("%s loop, %d bits, seed %u, detector %s, KP %d then %d from %s, I_EN clear, "
          "leak shift %d, sign %d, NEXT %s\n",
-         s.loop, s.bits, s.seed, detector_names[s.detector], s.kp, s.kp_track, s.leak, s.sign,
+         s.loop, s.bits, s.seed, detector_names[s.detector], s.kp, s.kp_track,
+         s.track_early ? "the end of the first FAR_TRAIN" : "DUPLEX_TRAIN", s.leak, s.sign,
          s.with_next ? "from one sibling pair" : "off");
   printf("segments 2 to 4 of %ld, %ld and %ld symbols, DUPLEX_TRAIN %ld, DFE_EXPORT %d, "
          "SWITCHOVER %d, DATA %d + %d\n",
