@@ -314,7 +314,6 @@ At the shortened lengths every candidate falls short:
   to -24 dB, and without NEXT the medium loop gives the same figures within
   0.5 dB, so the shortened training limits these loops more than the
   timing loop does.
-
 - The reference path locks to one phase on the short loop, but that is the
   phase where the raw pulse's first precursor and postcursor are equal,
   0.2 symbol after the best one. On the medium loop it locks 0.3 symbol
