@@ -18,7 +18,7 @@ SYNTH_RUN = tools/synth.sh $(SYNTH_DIR)/$(1) -top $(TOP) -filelist $(RTL_F) -sdc
   $(foreach f,$(SYNTH_LIBS),-lib $(f)) $(foreach f,$(SYNTH_LEFS),-lef $(f)) \
   $(foreach c,$(SYNTH_DONT_USE),-dont_use $(c)) $(foreach p,$(PARAMS_$(1)),-param $(p)) -threads $(JOBS)
 
-.PHONY: synth synth-full synth-reduced
+.PHONY: synth synth-full synth-reduced synth-unit
 
 # The full design, and the one-pair build for layout
 synth: synth-full
@@ -27,3 +27,13 @@ synth-full synth-reduced: synth-%:
 	@[ -n "$(PDK_ROOT)" ] || { echo "synth: PDK_ROOT is not set"; exit 1; }
 	@echo "synth: $* build ($(PARAMS_$*))"
 	$(call SYNTH_RUN,$*)
+
+# One unit on its own, built whole with its default parameters, such as
+# make synth-unit UNIT=mz_ec
+synth-unit:
+	@[ -n "$(PDK_ROOT)" ] || { echo "synth: PDK_ROOT is not set"; exit 1; }
+	@[ -n "$(UNIT)" ] || { echo "synth: UNIT is not set"; exit 1; }
+	@echo "synth: unit $(UNIT)"
+	tools/synth.sh $(SYNTH_DIR)/$(UNIT) -top $(UNIT) -filelist $(RTL_F) -sdc $(SYNTH_SDC) \
+	  $(foreach f,$(SYNTH_LIBS),-lib $(f)) $(foreach f,$(SYNTH_LEFS),-lef $(f)) \
+	  $(foreach c,$(SYNTH_DONT_USE),-dont_use $(c)) -threads $(JOBS)

@@ -16,6 +16,7 @@ script_dir=$(cd "$(dirname "$0")" && pwd)
 
 # Check the inputs named on the command line
 libraries=()
+top=""
 arguments=("$@")
 for ((i = 0; i < ${#arguments[@]}; i += 2)); do
   option=${arguments[i]}
@@ -26,7 +27,9 @@ for ((i = 0; i < ${#arguments[@]}; i += 2)); do
       ;;
   esac
   [[ $option == -lib ]] && libraries+=("$value")
+  [[ $option == -top ]] && top=$value
 done
+[[ -n $top ]] || usage
 
 # Start from an empty output folder
 rm -rf "$out"
@@ -45,13 +48,14 @@ fi
 
 # Summarize the reports
 echo "synth: summarizing the reports"
-python3 - "$out" "${libraries[@]}" << 'EOF'
+python3 - "$out" "$top" "${libraries[@]}" << 'EOF'
 import re
 import sys
 from collections import defaultdict
 
 out = sys.argv[1]
-libraries = sys.argv[2:]
+top = sys.argv[2]
+libraries = sys.argv[3:]
 
 
 def fail(message):
@@ -96,10 +100,15 @@ for match in re.finditer(r"^=== (\S+) ===\n(.*?)(?=^=== |\Z)", usage, re.M | re.
     listed = body.split(" - submodules", 1)[1] if " - submodules" in body else ""
     subs = {kind: int(count) for count, kind in re.findall(r"^\s+(\d+)\s+-\s+(\S+)$", listed, re.M)}
     modules[name] = {"cells": int(own.group(1)), "area": float(own.group(2)), "kinds": cells, "subs": subs}
+if top not in modules:
+    fail(f"cells.txt: {top} is missing")
 hierarchy = re.search(r"^=== design hierarchy ===\n\s*(\d+)\s+([\d.]+) cells$", usage, re.M)
-if not hierarchy or "mz_top" not in modules:
-    fail("cells.txt: the design hierarchy or mz_top is missing")
-total_cells, total_area = int(hierarchy.group(1)), float(hierarchy.group(2))
+if hierarchy:
+    total_cells, total_area = int(hierarchy.group(1)), float(hierarchy.group(2))
+elif not modules[top]["subs"]:
+    total_cells, total_area = modules[top]["cells"], modules[top]["area"]
+else:
+    fail("cells.txt: the design hierarchy is missing")
 
 # Count each module by its instances under the top
 instances = defaultdict(int)
@@ -113,7 +122,7 @@ def walk(name, count):
         walk(sub, count * number)
 
 
-walk("mz_top", 1)
+walk(top, 1)
 
 
 def base(name):
@@ -135,6 +144,11 @@ units = [
 per_pair_units = {"mz_tx", "mz_shp", "mz_ec", "mz_nlms", "mz_rx", "FIFOs", "mz_pair glue"}
 pairs = sum(count for name, count in instances.items() if base(name) == "mz_pair")
 unit_of = {module: label for label, names in units for module in names}
+
+# A unit synthesized on its own counts as one unit
+if top != "mz_top":
+    units = [(top, [top])]
+    unit_of = {base(name): top for name in instances}
 figures = defaultdict(lambda: [0, 0.0, 0])
 macros = 0
 latches = defaultdict(int)

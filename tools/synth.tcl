@@ -43,8 +43,11 @@ foreach parameter $setting(-param) {
 }
 read_rtl -top $setting(-top) {*}$parameters {*}$sources
 
-# Keep the units apart so that their area can be reported
-set_keep_hierarchy mz_pair mz_tx mz_shp mz_ec mz_nlms mz_rx mz_dac_fifo mz_adc_fifo mz_ctl
+# Keep the units of the top level apart so that their area can be reported. A
+# single unit given as the top is built whole.
+if {$setting(-top) eq "mz_top"} {
+  set_keep_hierarchy mz_pair mz_tx mz_shp mz_ec mz_nlms mz_rx mz_dac_fifo mz_adc_fifo mz_ctl
+}
 set_design_rules -same_polarity
 set_thread_count $setting(-threads)
 
