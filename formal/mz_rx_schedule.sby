@@ -10,7 +10,7 @@ depth 56
 smtbmc yices
 
 [script]
-read_slang --top mz_rx_formal mz_pkg.sv mz_ctl_pkg.sv mz_rx_pkg.sv mz_tcs_vit_pkg.sv mz_tcs_pkg.sv mz_frame_timer.sv mz_csa_mul.sv mz_rx_sched.sv mz_rx_mul.sv mz_rx_csa_mul.sv mz_rx_front.sv mz_rx_ffe.sv mz_rx_xf.sv mz_rx_timing.sv mz_rx.sv mz_tcs_branch.sv mz_tcs_acs.sv mz_tcs_vit_best.sv mz_tcs_vit_store.sv mz_tcs_traceback.sv mz_tcs_descrambler.sv mz_tcs_viterbi.sv mz_tcs_mode.sv mz_tcs_slicer.sv mz_tcs_dfe.sv mz_tcs_deframer.sv mz_tcs_rx_fifo.sv mz_tcs.sv mz_rx_schedule_props.sv mz_rx_formal.sv
+read_slang --top mz_rx_formal mz_pkg.sv mz_ctl_pkg.sv mz_rx_pkg.sv mz_tcs_vit_pkg.sv mz_tcs_pkg.sv mz_frame_timer.sv mz_csa_mul.sv mz_rx_sched.sv mz_rx_mul.sv mz_staged_mul.sv mz_rx_front.sv mz_rx_ffe.sv mz_rx_xf.sv mz_rx_timing.sv mz_rx.sv mz_tcs_branch.sv mz_tcs_acs.sv mz_tcs_vit_best.sv mz_tcs_vit_store.sv mz_tcs_traceback.sv mz_tcs_descrambler.sv mz_tcs_viterbi.sv mz_tcs_mode.sv mz_tcs_slicer.sv mz_tcs_dfe.sv mz_tcs_deframer.sv mz_tcs_rx_fifo.sv mz_tcs.sv mz_rx_schedule_props.sv mz_rx_formal.sv
 prep -top mz_rx_formal
 
 [files]
@@ -23,7 +23,7 @@ prep -top mz_rx_formal
 ../rtl/common/mz_csa_mul.sv
 ../rtl/rx/mz_rx_sched.sv
 ../rtl/rx/mz_rx_mul.sv
-../rtl/rx/mz_rx_csa_mul.sv
+../rtl/common/mz_staged_mul.sv
 ../rtl/rx/mz_rx_front.sv
 ../rtl/rx/mz_rx_ffe.sv
 ../rtl/rx/mz_rx_xf.sv

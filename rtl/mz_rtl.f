@@ -20,7 +20,7 @@ rtl/ec/mz_ec_lane.sv
 rtl/ec/mz_ec_reduce.sv
 rtl/ec/mz_ec.sv
 rtl/common/mz_csa_mul.sv
-rtl/nlms/mz_nlms_mul.sv
+rtl/common/mz_staged_mul.sv
 rtl/nlms/mz_nlms_seed.sv
 rtl/nlms/mz_nlms_power.sv
 rtl/nlms/mz_nlms_gear.sv
@@ -29,7 +29,6 @@ rtl/nlms/mz_nlms_delta.sv
 rtl/nlms/mz_nlms.sv
 rtl/rx/mz_rx_sched.sv
 rtl/rx/mz_rx_mul.sv
-rtl/rx/mz_rx_csa_mul.sv
 rtl/rx/mz_rx_front.sv
 rtl/rx/mz_rx_ffe.sv
 rtl/rx/mz_rx_xf.sv

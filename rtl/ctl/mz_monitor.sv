@@ -124,7 +124,7 @@ module mz_monitor
   assign err_operand = err_i.valid ? err_i.e : '0;
 
   // Square from the flops in two stages
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (RES_W),
       .B_W     (RES_W),
       .A_SIGNED(1'b1),
@@ -140,7 +140,7 @@ module mz_monitor
       .prod_o   (dg_square)
   );
 
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (RES_W),
       .B_W     (RES_W),
       .A_SIGNED(1'b1),
@@ -156,7 +156,7 @@ module mz_monitor
       .prod_o   (residual_square)
   );
 
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (ERR_W),
       .B_W     (ERR_W),
       .A_SIGNED(1'b1),

@@ -134,7 +134,7 @@ module mz_seq
   end
 
   // Scale the residual power by the ERLE limit
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (POWER_W),
       .B_W     (ERLE_MIN_W),
       .A_SIGNED(1'b0),

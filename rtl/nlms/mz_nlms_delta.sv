@@ -240,7 +240,7 @@ module mz_nlms_delta
   end
 
   // Multiply g by the error in the two following slots
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (GAIN_W),
       .B_W     (RES_W),
       .A_SIGNED(1'b0),

@@ -70,7 +70,7 @@ module mz_nlms_power
   assign square_part_en = square_part_q;
   assign square_join_en = square_join_q;
 
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (SYM_W),
       .B_W     (SYM_W),
       .A_SIGNED(1'b1),
@@ -86,7 +86,7 @@ module mz_nlms_power
       .prod_o   (square_prod)
   );
 
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (XF_W),
       .B_W     (XF_W),
       .A_SIGNED(1'b1),
@@ -102,7 +102,7 @@ module mz_nlms_power
       .prod_o   (xf0_square_prod)
   );
 
-  mz_nlms_mul #(
+  mz_staged_mul #(
       .A_W     (XF_W),
       .B_W     (XF_W),
       .A_SIGNED(1'b1),

@@ -277,9 +277,11 @@ module mz_nlms_recip
     end
   end
 
-  mz_nlms_mul #(
-      .A_W(MUL_A_W),
-      .B_W(MUL_B_W)
+  mz_staged_mul #(
+      .A_W     (MUL_A_W),
+      .B_W     (MUL_B_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
   ) u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -192,17 +192,17 @@ module mz_rx_ffe
   logic                      upd_delta_en;
 
   for (genvar lane = 0; lane < UPD_LANES; lane++) begin : g_upd_lane
-    mz_rx_csa_mul #(
+    mz_staged_mul #(
         .A_W(RES_W),
         .B_W(ERR_W)
     ) u_mul (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .s1_en_i     (strobe_i.upd_mul1),
-        .s2_en_i     (strobe_i.upd_mul2),
-        .a_i         (upd_op_q[lane]),
-        .b_i         (e_q),
-        .product_s2_o(upd_prod_s2[lane])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .part_en_i(strobe_i.upd_mul1),
+        .join_en_i(strobe_i.upd_mul2),
+        .a_i      (upd_op_q[lane]),
+        .b_i      (e_q),
+        .prod_o   (upd_prod_s2[lane])
     );
   end
 
@@ -340,17 +340,17 @@ module mz_rx_ffe
   logic               pair_acc_en;
 
   for (genvar phase = 0; phase < PHASES; phase++) begin : g_pair_lane
-    mz_rx_mul #(
+    mz_staged_mul #(
         .A_W(RES_W),
         .B_W(FFE_COEF_W)
     ) u_mul (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .s1_en_i     (strobe_i.pair.mul1),
-        .s2_en_i     (strobe_i.pair.mul2),
-        .a_i         (pair_res_q[phase]),
-        .b_i         (pair_coef_q[phase]),
-        .product_s2_o(pair_prod_s2[phase])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .part_en_i(strobe_i.pair.mul1),
+        .join_en_i(strobe_i.pair.mul2),
+        .a_i      (pair_res_q[phase]),
+        .b_i      (pair_coef_q[phase]),
+        .prod_o   (pair_prod_s2[phase])
     );
   end
 
@@ -376,17 +376,17 @@ module mz_rx_ffe
   // pair register from the last read in slot 26.
   prod_t tap0_prod_s2;
 
-  mz_rx_mul #(
+  mz_staged_mul #(
       .A_W(RES_W),
       .B_W(FFE_COEF_W)
   ) u_tap0_mul (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .s1_en_i     (strobe_i.tap0_mul1),
-      .s2_en_i     (strobe_i.tap0_mul2),
-      .a_i         (residual_i.residual),
-      .b_i         (pair_coef_q[0]),
-      .product_s2_o(tap0_prod_s2)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .part_en_i(strobe_i.tap0_mul1),
+      .join_en_i(strobe_i.tap0_mul2),
+      .a_i      (residual_i.residual),
+      .b_i      (pair_coef_q[0]),
+      .prod_o   (tap0_prod_s2)
   );
 
   // Add the three parts in slot 36

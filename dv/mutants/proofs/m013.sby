@@ -9,7 +9,7 @@ mode prove
 abc scorr -F 4; pdr
 
 [script]
-read_slang --top mz_ec_miter -G UPDATES_AT_PORT=0 mz_pkg.sv mz_ctl_pkg.sv mz_frame_timer.sv mz_csa_mul.sv mz_nlms_mul.sv mz_ec_access.sv mz_ec_lane.sv mz_ec_reduce.sv mz_ec.sv mz_adapt_regs.sv mz_ram_2p.sv mz_ec_mutant.sv mz_ec_miter.sv
+read_slang --top mz_ec_miter -G UPDATES_AT_PORT=0 mz_pkg.sv mz_ctl_pkg.sv mz_frame_timer.sv mz_csa_mul.sv mz_staged_mul.sv mz_ec_access.sv mz_ec_lane.sv mz_ec_reduce.sv mz_ec.sv mz_adapt_regs.sv mz_ram_2p.sv mz_ec_mutant.sv mz_ec_miter.sv
 prep -top mz_ec_miter
 # Start both copies from one state, all flops at zero
 setundef -zero -init
@@ -19,7 +19,7 @@ setundef -zero -init
 ../../../rtl/ctl/mz_ctl_pkg.sv
 ../../../rtl/ctl/mz_frame_timer.sv
 ../../../rtl/common/mz_csa_mul.sv
-../../../rtl/nlms/mz_nlms_mul.sv
+../../../rtl/common/mz_staged_mul.sv
 ../../../rtl/ec/mz_ec_access.sv
 ../../../rtl/ec/mz_ec_lane.sv
 ../../../rtl/ec/mz_ec_reduce.sv
