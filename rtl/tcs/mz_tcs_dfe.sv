@@ -23,16 +23,23 @@ module mz_tcs_dfe
   localparam dfe_coef_t COEF_MIN = {1'b1, {(DFE_COEF_W - 1) {1'b0}}};
   localparam pre_coef_t EXPORT_MAX = {1'b0, {(PRE_COEF_W - 1) {1'b1}}};
   localparam int unsigned STEP_WIDE_W = ERR_W + DFE_ERR_SHIFT + 2;
-  localparam int unsigned PAIRS = DFE_SUM_LANES / 2;
   localparam dfe_sum_t SUM_HALF = dfe_sum_t'(1 << (DFE_SUM_SHIFT - 1));
+  localparam int unsigned LOW_W = 16;
   localparam logic [DFE_GROUP_W-1:0] LAST_GROUP = DFE_GROUP_W'(DFE_GROUPS - 1);
   localparam logic [DFE_SUM_GROUP_W-1:0] LAST_SUM_GROUP = DFE_SUM_GROUP_W'(DFE_SUM_GROUPS - 1);
 
   typedef logic signed [DFE_COEF_W:0] coef_wide_t;
   typedef logic signed [STEP_WIDE_W-1:0] step_wide_t;
-  typedef logic signed [DFE_TERM_W-1:0] term_t;
-  typedef logic signed [DFE_PAIR_W-1:0] pair_t;
-  typedef logic signed [DFE_PAIR_W:0] group_t;
+  typedef logic [$clog2(DFE_SUM_LANES+1)-1:0] neg_count_t;
+  typedef logic [LOW_W-1:DFE_SUM_SHIFT] low_t;
+  typedef logic [DFE_SUM_W-LOW_W-1:0] high_t;
+  typedef dfe_sum_t [1:0] row_pair_t;
+
+  // Compress three rows into a sum and a carry row
+  function automatic row_pair_t compress(dfe_sum_t x, dfe_sum_t y, dfe_sum_t z);
+    compress[0] = x ^ y ^ z;
+    compress[1] = ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
 
   function automatic dfe_coef_t step_coef(dfe_coef_t coef, dfe_step_t step);
     coef_wide_t total;
@@ -305,17 +312,23 @@ module mz_tcs_dfe
   end
 
   // Sign each term b_k a(n - k); tap k of S(n) meets the newest decision
-  // a(n - 1) at history bit k - 1
-  term_t [DFE_SUM_LANES-1:0] term_d;
-  term_t [DFE_SUM_LANES-1:0] sum_term_s1;
-  logic                      sum_valid_s1;
-  logic                      sum_first_s1;
+  // a(n - 1) at history bit k - 1. A negative term is held as the complement
+  // of its tap, and the ones that complete the negations are counted.
+  dfe_coef_t  [DFE_SUM_LANES-1:0] term_d;
+  neg_count_t                     neg_count_d;
+  dfe_coef_t  [DFE_SUM_LANES-1:0] sum_term_s1;
+  neg_count_t                     sum_neg_s1;
+  logic                           sum_valid_s1;
+  logic                           sum_first_s1;
+  logic                           sum_last_s1;
 
   always_comb begin
+    neg_count_d = '0;
     for (int unsigned i = 0; i < DFE_SUM_LANES; i++) begin
       int unsigned k;
       k = DFE_SUM_LANES * int'(sum_group_q) + i;
-      term_d[i] = dfe_hist_q[k] ? term_t'(dfe_coef_q[k]) : -term_t'(dfe_coef_q[k]);
+      term_d[i] = dfe_hist_q[k] ? dfe_coef_q[k] : ~dfe_coef_q[k];
+      neg_count_d = neg_count_d + neg_count_t'(!dfe_hist_q[k]);
     end
   end
 
@@ -323,104 +336,110 @@ module mz_tcs_dfe
     if (!rst_ni) begin
       sum_valid_s1 <= 1'b0;
       sum_first_s1 <= 1'b0;
+      sum_last_s1  <= 1'b0;
     end else if (clear_i) begin
       sum_valid_s1 <= 1'b0;
       sum_first_s1 <= 1'b0;
+      sum_last_s1  <= 1'b0;
     end else begin
       sum_valid_s1 <= sum_busy_q;
       sum_first_s1 <= sum_busy_q && (sum_group_q == '0);
+      sum_last_s1  <= sum_last;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_term_s1 <= '0;
+      sum_neg_s1  <= '0;
     end else if (sum_busy_q) begin
       sum_term_s1 <= term_d;
+      sum_neg_s1  <= neg_count_d;
     end
   end
 
-  // Add the terms in pairs
-  pair_t [PAIRS-1:0] sum_pair_s2;
-  logic              sum_valid_s2;
-  logic              sum_first_s2;
+  // Accumulate the group in carry-save form, so that no carry runs through
+  // the loop. The rows wrap at DFE_SUM_W bits, which holds S exactly.
+  dfe_sum_t  [DFE_SUM_LANES-1:0] term_row;
+  dfe_sum_t                      acc_sum_in;
+  dfe_sum_t                      acc_carry_in;
+  row_pair_t                     level1_a;
+  row_pair_t                     level1_b;
+  row_pair_t                     level2;
+  row_pair_t                     level3;
+  row_pair_t                     level4;
+  dfe_sum_t                      dfe_acc_sum_q;
+  dfe_sum_t                      dfe_acc_carry_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DFE_SUM_LANES; i++) begin
+      term_row[i] = dfe_sum_t'(sum_term_s1[i]);
+    end
+  end
+
+  assign acc_sum_in = sum_first_s1 ? '0 : dfe_acc_sum_q;
+  assign acc_carry_in = sum_first_s1 ? '0 : dfe_acc_carry_q;
+
+  assign level1_a = compress(term_row[0], term_row[1], term_row[2]);
+  assign level1_b = compress(term_row[3], dfe_sum_t'(sum_neg_s1), acc_sum_in);
+  assign level2 = compress(level1_a[0], level1_a[1], level1_b[0]);
+  assign level3 = compress(level2[0], level2[1], level1_b[1]);
+  assign level4 = compress(level3[0], level3[1], acc_carry_in);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_valid_s2 <= 1'b0;
-      sum_first_s2 <= 1'b0;
+      dfe_acc_sum_q   <= '0;
+      dfe_acc_carry_q <= '0;
     end else if (clear_i) begin
-      sum_valid_s2 <= 1'b0;
-      sum_first_s2 <= 1'b0;
-    end else begin
-      sum_valid_s2 <= sum_valid_s1;
-      sum_first_s2 <= sum_first_s1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_pair_s2 <= '0;
+      dfe_acc_sum_q   <= '0;
+      dfe_acc_carry_q <= '0;
     end else if (sum_valid_s1) begin
-      for (int unsigned p = 0; p < PAIRS; p++) begin
-        sum_pair_s2[p] <= pair_t'(sum_term_s1[2*p]) + pair_t'(sum_term_s1[2*p+1]);
-      end
+      dfe_acc_sum_q   <= level4[0];
+      dfe_acc_carry_q <= level4[1];
     end
   end
 
-  // Add the two pairs
-  group_t sum_group_s3;
-  logic   sum_valid_s3;
-  logic   sum_first_s3;
+  // Add the low part of the two rows and the rounding half in slot 25, the
+  // high part with its carry in slot 26
+  logic              dfe_low_en_q;
+  logic              dfe_round_en_q;
+  logic    [LOW_W:0] low_total;
+  low_t              dfe_low_q;
+  logic              dfe_low_carry_q;
+  high_t             high_total;
+  dfe_fb_t           dfe_feedback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_valid_s3 <= 1'b0;
-      sum_first_s3 <= 1'b0;
-    end else if (clear_i) begin
-      sum_valid_s3 <= 1'b0;
-      sum_first_s3 <= 1'b0;
-    end else begin
-      sum_valid_s3 <= sum_valid_s2;
-      sum_first_s3 <= sum_first_s2;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_group_s3 <= '0;
-    end else if (sum_valid_s2) begin
-      sum_group_s3 <= group_t'(sum_pair_s2[0]) + group_t'(sum_pair_s2[1]);
-    end
-  end
-
-  // Accumulate, then round once the sum is complete in slot 27
-  dfe_sum_t dfe_sum_q;
-  logic     dfe_round_en_q;
-  dfe_fb_t  dfe_feedback_q;
-  dfe_sum_t sum_round;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dfe_sum_q <= '0;
-    end else if (clear_i) begin
-      dfe_sum_q <= '0;
-    end else if (sum_valid_s3) begin
-      dfe_sum_q <= sum_first_s3 ? dfe_sum_t'(sum_group_s3) : dfe_sum_q + dfe_sum_t'(sum_group_s3);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      dfe_low_en_q   <= 1'b0;
       dfe_round_en_q <= 1'b0;
     end else if (clear_i) begin
+      dfe_low_en_q   <= 1'b0;
       dfe_round_en_q <= 1'b0;
     end else begin
-      dfe_round_en_q <= sum_valid_s3;
+      dfe_low_en_q   <= sum_valid_s1 && sum_last_s1;
+      dfe_round_en_q <= dfe_low_en_q;
     end
   end
 
-  assign sum_round = (dfe_sum_q + SUM_HALF) >>> DFE_SUM_SHIFT;
+  assign low_total = {1'b0, dfe_acc_sum_q[LOW_W-1:0]} + {1'b0, dfe_acc_carry_q[LOW_W-1:0]} +
+                     {1'b0, SUM_HALF[LOW_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfe_low_q       <= '0;
+      dfe_low_carry_q <= 1'b0;
+    end else if (clear_i) begin
+      dfe_low_q       <= '0;
+      dfe_low_carry_q <= 1'b0;
+    end else if (dfe_low_en_q) begin
+      dfe_low_q       <= low_total[LOW_W-1:DFE_SUM_SHIFT];
+      dfe_low_carry_q <= low_total[LOW_W];
+    end
+  end
+
+  assign high_total = dfe_acc_sum_q[DFE_SUM_W-1:LOW_W] + dfe_acc_carry_q[DFE_SUM_W-1:LOW_W] +
+                      high_t'(dfe_low_carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -428,15 +447,10 @@ module mz_tcs_dfe
     end else if (clear_i) begin
       dfe_feedback_q <= '0;
     end else if (dfe_round_en_q) begin
-      dfe_feedback_q <= dfe_fb_t'(sum_round);
+      dfe_feedback_q <= dfe_fb_t'({high_total, dfe_low_q});
     end
   end
 
-  // |S| is at most 2^29, so the rounded sum needs 24 bits
-  logic unused_round;
-
-  assign unused_round = ^sum_round[DFE_SUM_W-1:DFE_FB_W];
-
-  assign feedback_o   = dfe_feedback_q;
+  assign feedback_o = dfe_feedback_q;
 
 endmodule

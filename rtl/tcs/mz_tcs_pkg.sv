@@ -21,8 +21,6 @@ package mz_tcs_pkg;
   localparam int unsigned DFE_SUM_GROUPS = DFE_TAPS / DFE_SUM_LANES;
   localparam int unsigned DFE_SUM_GROUP_W = $clog2(DFE_SUM_GROUPS);
   localparam int unsigned DFE_HIST = DFE_TAPS + 1;
-  localparam int unsigned DFE_TERM_W = DFE_COEF_W + 1;
-  localparam int unsigned DFE_PAIR_W = DFE_TERM_W + 1;
   localparam int unsigned DFE_SUM_W = DFE_COEF_W + 7;
   localparam int unsigned DFE_SUM_SHIFT = 7;
   localparam int unsigned DFE_STEP_W = ERR_W;
