@@ -30,7 +30,15 @@ module mz_ec_lane
   localparam int unsigned UPD_SHIFT = 18;
   localparam int unsigned UPD_STEP_W = UPD_PROD_W - UPD_SHIFT;
   localparam int unsigned COEF_SUM_W = EC_COEF_W + 1;
-  localparam int unsigned ACC_SUM_W = EC_ACC_W + 1;
+
+  // Split of each carry-propagate addition between its stages
+  localparam int unsigned FILT_LO_W = 16;
+  localparam int unsigned FILT_HI_W = FILT_PROD_W - FILT_LO_W;
+  localparam int unsigned UPD_LO_W = 14;
+  localparam int unsigned UPD_HI_W = UPD_PROD_W - UPD_LO_W;
+  localparam int unsigned UPD_HI_SHIFT = UPD_SHIFT - UPD_LO_W;
+  localparam int unsigned ACC_LO_W = 20;
+  localparam int unsigned ACC_HI_W = EC_ACC_W - ACC_LO_W;
 
   typedef logic signed [EC_COEF_W-1:0] coef_t;
   typedef logic signed [FILT_PROD_W-1:0] filt_prod_t;
@@ -38,9 +46,12 @@ module mz_ec_lane
   typedef logic signed [UPD_STEP_W-1:0] upd_step_t;
   typedef logic signed [COEF_SUM_W-1:0] coef_sum_t;
   typedef logic signed [EC_ACC_W-1:0] acc_t;
-  typedef logic signed [ACC_SUM_W-1:0] acc_sum_t;
+  typedef logic [FILT_LO_W-1:0] filt_lo_t;
+  typedef logic [FILT_HI_W-1:0] filt_hi_t;
+  typedef logic [UPD_HI_W-1:0] upd_hi_t;
+  typedef logic signed [ACC_HI_W:0] acc_hi_sum_t;
 
-  localparam upd_prod_t UPD_ROUND_HALF = upd_prod_t'(1) <<< (UPD_SHIFT - 1);
+  localparam upd_hi_t UPD_HI_HALF = upd_hi_t'(1) << (UPD_HI_SHIFT - 1);
   localparam coef_t COEF_MAX = coef_t'({1'b0, {(EC_COEF_W - 1) {1'b1}}});
   localparam coef_t COEF_MIN = coef_t'({1'b1, {(EC_COEF_W - 1) {1'b0}}});
   localparam acc_t ACC_MAX = acc_t'({1'b0, {(EC_ACC_W - 1) {1'b1}}});
@@ -63,18 +74,12 @@ module mz_ec_lane
     end
   end
 
-  // Reduce both products to a sum and a carry row, first multiply stage.
-  // The carry-propagate additions wait for the second stage, which keeps the
-  // first stage short.
+  // Reduce both products to a sum and a carry row, and add the low part of
+  // each pair of rows, first multiply stage
   filt_prod_t filt_sum_d;
   filt_prod_t filt_carry_d;
   upd_prod_t  upd_sum_d;
   upd_prod_t  upd_carry_d;
-  filt_prod_t filt_sum_s2;
-  filt_prod_t filt_carry_s2;
-  upd_prod_t  upd_sum_s2;
-  upd_prod_t  upd_carry_s2;
-  coef_t      coef_s2;
 
   mz_csa_mul #(
       .A_W(EC_COEF_W),
@@ -96,33 +101,55 @@ module mz_ec_lane
       .carry_o(upd_carry_d)
   );
 
+  logic     [FILT_LO_W:0] filt_lo_total;
+  logic     [ UPD_LO_W:0] upd_lo_total;
+  filt_lo_t               filt_lo_s2;
+  logic                   filt_lo_carry_s2;
+  filt_hi_t               filt_sum_hi_s2;
+  filt_hi_t               filt_carry_hi_s2;
+  logic                   upd_lo_carry_s2;
+  upd_hi_t                upd_sum_hi_s2;
+  upd_hi_t                upd_carry_hi_s2;
+  coef_t                  coef_s2;
+
+  assign filt_lo_total = {1'b0, filt_sum_d[FILT_LO_W-1:0]} + {1'b0, filt_carry_d[FILT_LO_W-1:0]};
+  assign upd_lo_total  = {1'b0, upd_sum_d[UPD_LO_W-1:0]} + {1'b0, upd_carry_d[UPD_LO_W-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filt_sum_s2   <= '0;
-      filt_carry_s2 <= '0;
-      upd_sum_s2    <= '0;
-      upd_carry_s2  <= '0;
-      coef_s2       <= '0;
+      filt_lo_s2       <= '0;
+      filt_lo_carry_s2 <= 1'b0;
+      filt_sum_hi_s2   <= '0;
+      filt_carry_hi_s2 <= '0;
+      upd_lo_carry_s2  <= 1'b0;
+      upd_sum_hi_s2    <= '0;
+      upd_carry_hi_s2  <= '0;
+      coef_s2          <= '0;
     end else if (step2_en_i) begin
-      filt_sum_s2   <= filt_sum_d;
-      filt_carry_s2 <= filt_carry_d;
-      upd_sum_s2    <= upd_sum_d;
-      upd_carry_s2  <= upd_carry_d;
-      coef_s2       <= filt_coef_s1;
+      filt_lo_s2       <= filt_lo_total[FILT_LO_W-1:0];
+      filt_lo_carry_s2 <= filt_lo_total[FILT_LO_W];
+      filt_sum_hi_s2   <= filt_sum_d[FILT_PROD_W-1:FILT_LO_W];
+      filt_carry_hi_s2 <= filt_carry_d[FILT_PROD_W-1:FILT_LO_W];
+      upd_lo_carry_s2  <= upd_lo_total[UPD_LO_W];
+      upd_sum_hi_s2    <= upd_sum_d[UPD_PROD_W-1:UPD_LO_W];
+      upd_carry_hi_s2  <= upd_carry_d[UPD_PROD_W-1:UPD_LO_W];
+      coef_s2          <= filt_coef_s1;
     end
   end
 
-  // Add the rows and round the update, second multiply stage
-  filt_prod_t filt_prod_d;
-  upd_prod_t  upd_prod_d;
+  // Add the high parts with the carries of the low, and round the update,
+  // second multiply stage. The low bits of the update only pass their carry
+  // on, so its rounding half is added to the high part.
+  filt_hi_t   filt_hi_total;
+  upd_hi_t    upd_hi_total;
   upd_step_t  upd_step_d;
   filt_prod_t filt_prod_s3;
   upd_step_t  upd_step_s3;
   coef_t      coef_s3;
 
-  assign filt_prod_d = filt_sum_s2 + filt_carry_s2;
-  assign upd_prod_d  = upd_sum_s2 + upd_carry_s2 + UPD_ROUND_HALF;
-  assign upd_step_d  = upd_step_t'(upd_prod_d >>> UPD_SHIFT);
+  assign filt_hi_total = filt_sum_hi_s2 + filt_carry_hi_s2 + filt_hi_t'(filt_lo_carry_s2);
+  assign upd_hi_total  = upd_sum_hi_s2 + upd_carry_hi_s2 + upd_hi_t'(upd_lo_carry_s2) + UPD_HI_HALF;
+  assign upd_step_d    = upd_step_t'(upd_hi_total >> UPD_HI_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,28 +157,49 @@ module mz_ec_lane
       upd_step_s3  <= '0;
       coef_s3      <= '0;
     end else if (step3_en_i) begin
-      filt_prod_s3 <= filt_prod_d;
+      filt_prod_s3 <= {filt_hi_total, filt_lo_s2};
       upd_step_s3  <= upd_step_d;
       coef_s3      <= coef_s2;
     end
   end
 
-  // Accumulate, restarting at the first row of a half
-  acc_sum_t acc_sum;
-  logic     acc_over;
-  acc_t     acc_d;
-  acc_t     acc_q;
+  // Accumulate, restarting at the first row of a half. The high part is
+  // formed for both carries of the low part and picked by that carry, which
+  // keeps the loop to the length of the longer part.
+  logic        [ACC_LO_W:0] acc_lo_total;
+  acc_hi_sum_t              acc_hi_operand;
+  acc_hi_sum_t              prod_hi_operand;
+  acc_hi_sum_t              acc_hi_total    [2];
+  logic                     acc_over_by     [2];
+  acc_t                     acc_by          [2];
+  logic                     acc_over;
+  acc_t                     acc_d;
+  acc_t                     acc_q;
 
-  assign acc_sum  = acc_sum_t'(acc_q) + acc_sum_t'(filt_prod_s3);
-  assign acc_over = (acc_sum[ACC_SUM_W-1] != acc_sum[ACC_SUM_W-2]);
+  assign acc_lo_total    = {1'b0, acc_q[ACC_LO_W-1:0]} + {1'b0, filt_prod_s3[ACC_LO_W-1:0]};
+  assign acc_hi_operand  = acc_hi_sum_t'($signed(acc_q[EC_ACC_W-1:ACC_LO_W]));
+  assign prod_hi_operand = acc_hi_sum_t'($signed(filt_prod_s3[FILT_PROD_W-1:ACC_LO_W]));
+
+  for (genvar carry = 0; carry < 2; carry++) begin : g_carry
+    assign acc_hi_total[carry] = acc_hi_operand + prod_hi_operand + acc_hi_sum_t'(carry);
+    assign acc_over_by[carry]  = (acc_hi_total[carry][ACC_HI_W] != acc_hi_total[carry][ACC_HI_W-1]);
+
+    always_comb begin
+      if (acc_over_by[carry]) begin
+        acc_by[carry] = acc_hi_total[carry][ACC_HI_W] ? ACC_MIN : ACC_MAX;
+      end else begin
+        acc_by[carry] = {acc_hi_total[carry][ACC_HI_W-1:0], acc_lo_total[ACC_LO_W-1:0]};
+      end
+    end
+  end
+
+  assign acc_over = acc_lo_total[ACC_LO_W] ? acc_over_by[1] : acc_over_by[0];
 
   always_comb begin
     if (acc_load_s4_i) begin
       acc_d = acc_t'(filt_prod_s3);
-    end else if (acc_over) begin
-      acc_d = acc_sum[ACC_SUM_W-1] ? ACC_MIN : ACC_MAX;
     end else begin
-      acc_d = acc_t'(acc_sum);
+      acc_d = acc_lo_total[ACC_LO_W] ? acc_by[1] : acc_by[0];
     end
   end
 
