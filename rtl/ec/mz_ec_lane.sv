@@ -34,9 +34,7 @@ module mz_ec_lane
   // Split of each carry-propagate addition between its stages
   localparam int unsigned FILT_LO_W = 16;
   localparam int unsigned FILT_HI_W = FILT_PROD_W - FILT_LO_W;
-  localparam int unsigned UPD_LO_W = 14;
-  localparam int unsigned UPD_HI_W = UPD_PROD_W - UPD_LO_W;
-  localparam int unsigned UPD_HI_SHIFT = UPD_SHIFT - UPD_LO_W;
+  localparam int unsigned UPD_HI_W = UPD_PROD_W - UPD_SHIFT;
   localparam int unsigned ACC_LO_W = 20;
   localparam int unsigned ACC_HI_W = EC_ACC_W - ACC_LO_W;
 
@@ -48,10 +46,11 @@ module mz_ec_lane
   typedef logic signed [EC_ACC_W-1:0] acc_t;
   typedef logic [FILT_LO_W-1:0] filt_lo_t;
   typedef logic [FILT_HI_W-1:0] filt_hi_t;
+  typedef logic [UPD_SHIFT-1:0] upd_lo_t;
   typedef logic [UPD_HI_W-1:0] upd_hi_t;
   typedef logic signed [ACC_HI_W:0] acc_hi_sum_t;
 
-  localparam upd_hi_t UPD_HI_HALF = upd_hi_t'(1) << (UPD_HI_SHIFT - 1);
+  localparam upd_lo_t UPD_ROUND_HALF = upd_lo_t'(1) << (UPD_SHIFT - 1);
   localparam coef_t COEF_MAX = coef_t'({1'b0, {(EC_COEF_W - 1) {1'b1}}});
   localparam coef_t COEF_MIN = coef_t'({1'b1, {(EC_COEF_W - 1) {1'b0}}});
   localparam acc_t ACC_MAX = acc_t'({1'b0, {(EC_ACC_W - 1) {1'b1}}});
@@ -75,7 +74,8 @@ module mz_ec_lane
   end
 
   // Reduce both products to a sum and a carry row, and add the low part of
-  // each pair of rows, first multiply stage
+  // each pair of rows, the update's with its rounding half, first multiply
+  // stage
   filt_prod_t filt_sum_d;
   filt_prod_t filt_carry_d;
   upd_prod_t  upd_sum_d;
@@ -101,19 +101,20 @@ module mz_ec_lane
       .carry_o(upd_carry_d)
   );
 
-  logic     [FILT_LO_W:0] filt_lo_total;
-  logic     [ UPD_LO_W:0] upd_lo_total;
-  filt_lo_t               filt_lo_s2;
-  logic                   filt_lo_carry_s2;
-  filt_hi_t               filt_sum_hi_s2;
-  filt_hi_t               filt_carry_hi_s2;
-  logic                   upd_lo_carry_s2;
-  upd_hi_t                upd_sum_hi_s2;
-  upd_hi_t                upd_carry_hi_s2;
-  coef_t                  coef_s2;
+  logic     [  FILT_LO_W:0] filt_lo_total;
+  logic     [UPD_SHIFT+1:0] upd_lo_total;
+  filt_lo_t                 filt_lo_s2;
+  logic                     filt_lo_carry_s2;
+  filt_hi_t                 filt_sum_hi_s2;
+  filt_hi_t                 filt_carry_hi_s2;
+  logic     [          1:0] upd_lo_carry_s2;
+  upd_hi_t                  upd_sum_hi_s2;
+  upd_hi_t                  upd_carry_hi_s2;
+  coef_t                    coef_s2;
 
   assign filt_lo_total = {1'b0, filt_sum_d[FILT_LO_W-1:0]} + {1'b0, filt_carry_d[FILT_LO_W-1:0]};
-  assign upd_lo_total  = {1'b0, upd_sum_d[UPD_LO_W-1:0]} + {1'b0, upd_carry_d[UPD_LO_W-1:0]};
+  assign upd_lo_total  = {2'b0, upd_sum_d[UPD_SHIFT-1:0]} + {2'b0, upd_carry_d[UPD_SHIFT-1:0]} +
+                         {2'b0, UPD_ROUND_HALF};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +122,7 @@ module mz_ec_lane
       filt_lo_carry_s2 <= 1'b0;
       filt_sum_hi_s2   <= '0;
       filt_carry_hi_s2 <= '0;
-      upd_lo_carry_s2  <= 1'b0;
+      upd_lo_carry_s2  <= '0;
       upd_sum_hi_s2    <= '0;
       upd_carry_hi_s2  <= '0;
       coef_s2          <= '0;
@@ -130,26 +131,23 @@ module mz_ec_lane
       filt_lo_carry_s2 <= filt_lo_total[FILT_LO_W];
       filt_sum_hi_s2   <= filt_sum_d[FILT_PROD_W-1:FILT_LO_W];
       filt_carry_hi_s2 <= filt_carry_d[FILT_PROD_W-1:FILT_LO_W];
-      upd_lo_carry_s2  <= upd_lo_total[UPD_LO_W];
-      upd_sum_hi_s2    <= upd_sum_d[UPD_PROD_W-1:UPD_LO_W];
-      upd_carry_hi_s2  <= upd_carry_d[UPD_PROD_W-1:UPD_LO_W];
+      upd_lo_carry_s2  <= upd_lo_total[UPD_SHIFT+1:UPD_SHIFT];
+      upd_sum_hi_s2    <= upd_sum_d[UPD_PROD_W-1:UPD_SHIFT];
+      upd_carry_hi_s2  <= upd_carry_d[UPD_PROD_W-1:UPD_SHIFT];
       coef_s2          <= filt_coef_s1;
     end
   end
 
-  // Add the high parts with the carries of the low, and round the update,
-  // second multiply stage. The low bits of the update only pass their carry
-  // on, so its rounding half is added to the high part.
+  // Add the high parts with the carries of the low, second multiply stage.
+  // The high part of the update is the rounded step.
   filt_hi_t   filt_hi_total;
-  upd_hi_t    upd_hi_total;
   upd_step_t  upd_step_d;
   filt_prod_t filt_prod_s3;
   upd_step_t  upd_step_s3;
   coef_t      coef_s3;
 
   assign filt_hi_total = filt_sum_hi_s2 + filt_carry_hi_s2 + filt_hi_t'(filt_lo_carry_s2);
-  assign upd_hi_total  = upd_sum_hi_s2 + upd_carry_hi_s2 + upd_hi_t'(upd_lo_carry_s2) + UPD_HI_HALF;
-  assign upd_step_d    = upd_step_t'(upd_hi_total >> UPD_HI_SHIFT);
+  assign upd_step_d = upd_step_t'(upd_sum_hi_s2 + upd_carry_hi_s2 + upd_hi_t'(upd_lo_carry_s2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,5 +250,10 @@ module mz_ec_lane
 
   assign coef_wr_o  = coef_wr_q;
   assign coef_sat_o = step4_en_i & update_s4_i & ~replace_s4_i & coef_over;
+
+  // Tie off the low bits of the update, which only pass their carry on
+  logic unused_upd_low;
+
+  assign unused_upd_low = ^upd_lo_total[UPD_SHIFT-1:0];
 
 endmodule
