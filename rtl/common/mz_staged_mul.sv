@@ -5,7 +5,7 @@ module mz_staged_mul #(
     parameter bit          A_SIGNED = 1'b1,
     parameter bit          B_SIGNED = 1'b1,
     parameter int unsigned PROD_W   = A_W + B_W,
-    parameter int unsigned LO_W     = PROD_W * 2 / 5
+    parameter int unsigned LO_W     = PROD_W / 2
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,

@@ -21,6 +21,8 @@ module mz_rx_ffe
 
   localparam int unsigned PROD_W = RES_W + FFE_COEF_W;
   localparam int unsigned ACC_W = PROD_W + HIST_W;
+  localparam int unsigned ACC_LO_W = ACC_W / 2;
+  localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam int unsigned Z_WIDE_W = SUM_W - FFE_FRAC_SHIFT;
   localparam int unsigned UPD_PROD_W = RES_W + ERR_W;
@@ -354,6 +356,26 @@ module mz_rx_ffe
     );
   end
 
+  // Form the high half of each sum for both carries of the low half, and
+  // pick it by that carry, to keep the accumulation loop short
+  acc_t [PHASES-1:0] pair_acc_sum;
+
+  for (genvar phase = 0; phase < PHASES; phase++) begin : g_pair_acc
+    acc_t                prod_ext;
+    logic [  ACC_LO_W:0] lo_total;
+    logic [ACC_HI_W-1:0] hi_total [2];
+
+    assign prod_ext = acc_t'(pair_prod_s2[phase]);
+    assign lo_total = {1'b0, pair_acc_q[phase][ACC_LO_W-1:0]} + {1'b0, prod_ext[ACC_LO_W-1:0]};
+
+    for (genvar carry = 0; carry < 2; carry++) begin : g_carry
+      assign hi_total[carry] = pair_acc_q[phase][ACC_W-1:ACC_LO_W] + prod_ext[ACC_W-1:ACC_LO_W] +
+                               ACC_HI_W'(carry);
+    end
+
+    assign pair_acc_sum[phase] = {hi_total[lo_total[ACC_LO_W]], lo_total[ACC_LO_W-1:0]};
+  end
+
   assign pair_acc_en = in_reset_i | strobe_i.pair.acc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,7 +388,7 @@ module mz_rx_ffe
         end else if (strobe_i.pair.first) begin
           pair_acc_q[phase] <= acc_t'(pair_prod_s2[phase]);
         end else begin
-          pair_acc_q[phase] <= pair_acc_q[phase] + acc_t'(pair_prod_s2[phase]);
+          pair_acc_q[phase] <= pair_acc_sum[phase];
         end
       end
     end
