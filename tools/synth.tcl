@@ -51,6 +51,11 @@ if {$setting(-top) eq "mz_top"} {
 set_design_rules -same_polarity
 set_thread_count $setting(-threads)
 
+# Lengthen register-to-register paths by 15 % in the estimate. Each kept
+# module is otherwise built to just meet its own estimate, which the timing of
+# the whole design, with longer wires, then misses.
+set_layout_estimate -figures {derate 0.15}
+
 # Build against the constraints
 read_sdc $setting(-sdc)
 puts "synth: synthesizing"
