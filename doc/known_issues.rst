@@ -101,33 +101,44 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -2.12 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,158,110 cells).
-                                estimate; -1.31 ns on the The netlist's worst paths, each
-                                design before the         about 13.3 ns, are the feedback
-                                decision unit and         equalizer's sum (52 levels), the
-                                sequencer joined          first stage of the equalizer's
-                                                          pair-lane multipliers (53 levels)
-                                                          and the echo lane's accumulation
-                                                          (62 levels). Of the worst path,
-                                                          7.53 ns are cell delay and 5.82 ns
+96 MHz at the slow corner,      -2.15 ns worst setup      Measured by ``make synth`` on the
+full design                     slack by the synthesis    present design (1,177,833 cells).
+                                estimate; -1.31 ns on the The worst paths of the netlist,
+                                design before the         each about 12.8 ns and 45 to 47
+                                decision unit and         levels, run from the sequencer's
+                                sequencer joined          configuration registers in the
+                                                          control unit into the timing
+                                                          loop's phase accumulator. They
+                                                          cross from the control unit into
+                                                          the pair, whose synthesis is
+                                                          shared by the four pairs, so each
+                                                          side gets only a guessed share of
+                                                          the period. Of the worst path,
+                                                          7.16 ns are cell delay and 5.69 ns
                                                           the wire-load estimate. Without
                                                           wire loads every path meets the
-                                                          clock by 1.56 ns or more. Three
-                                                          rounds of pipelining were made:
+                                                          clock by 1.89 ns or more. The
+                                                          feedback equalizer's sum now
+                                                          accumulates in carry-save form, the
+                                                          echo lane and the equalizer's pair
+                                                          accumulators pick their high half
+                                                          by the carry of the low half, and
+                                                          the product additions are split
+                                                          between the two multiply stages, so
+                                                          none of these paths is among the
+                                                          ten worst. Earlier rounds put
                                                           operand registers in front of every
                                                           multiply, carry-save rows across
-                                                          the first multiply stage and slot
+                                                          the first multiply stage, slot
                                                           strobes from flops decoded one slot
-                                                          ahead; then the monitors' power
-                                                          update in half-word additions, the
-                                                          equalizer's step shift held one-hot
-                                                          and its update multipliers split,
-                                                          the reciprocal's corrections negated
-                                                          without a borrow chain and the DC
-                                                          shift copied next to its shifter.
-                                                          Figures move by up to 0.9 ns between
-                                                          runs of nearly the same design.
+                                                          ahead, the monitors' power update
+                                                          in half-word additions, the
+                                                          equalizer's step shift one-hot, the
+                                                          reciprocal's corrections without a
+                                                          borrow chain and the DC shift next
+                                                          to its shifter. Figures move by up
+                                                          to 0.9 ns between runs of nearly
+                                                          the same design.
 Data-mode acceptance            Short loop, 3 bits: met   Slicer MSE within 0.5 dB of the
                                 on seven of eight pairs   floating-point model and decoded
                                 of ``b2b_data_short``     bits equal to the C trellis decoder
@@ -502,7 +513,7 @@ Design
 - An echo-window access is taken in the slot that equals its row, a compare
   of the slot count in front of the access registers. It is left because
   the row comes with the request.
-- One echo canceller is about 112,000 cells per pair (``make synth``), so
+- One echo canceller is about 110,000 cells per pair (``make synth``), so
   the layout must run at reduced ``LANES``. The carry-save rows account for
   about 24,000 of them. The feedback equalizer is about 20,000 cells per
   pair, and the decoder keeps its 49-symbol store in flops.
