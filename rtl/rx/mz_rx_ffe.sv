@@ -21,6 +21,8 @@ module mz_rx_ffe
 
   localparam int unsigned PROD_W = RES_W + FFE_COEF_W;
   localparam int unsigned ACC_W = PROD_W + HIST_W;
+  localparam int unsigned ACC_LO_W = ACC_W / 2;
+  localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam int unsigned Z_WIDE_W = SUM_W - FFE_FRAC_SHIFT;
   localparam int unsigned UPD_PROD_W = RES_W + ERR_W;
@@ -192,17 +194,17 @@ module mz_rx_ffe
   logic                      upd_delta_en;
 
   for (genvar lane = 0; lane < UPD_LANES; lane++) begin : g_upd_lane
-    mz_rx_csa_mul #(
+    mz_staged_mul #(
         .A_W(RES_W),
         .B_W(ERR_W)
     ) u_mul (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .s1_en_i     (strobe_i.upd_mul1),
-        .s2_en_i     (strobe_i.upd_mul2),
-        .a_i         (upd_op_q[lane]),
-        .b_i         (e_q),
-        .product_s2_o(upd_prod_s2[lane])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .part_en_i(strobe_i.upd_mul1),
+        .join_en_i(strobe_i.upd_mul2),
+        .a_i      (upd_op_q[lane]),
+        .b_i      (e_q),
+        .prod_o   (upd_prod_s2[lane])
     );
   end
 
@@ -340,18 +342,38 @@ module mz_rx_ffe
   logic               pair_acc_en;
 
   for (genvar phase = 0; phase < PHASES; phase++) begin : g_pair_lane
-    mz_rx_mul #(
+    mz_staged_mul #(
         .A_W(RES_W),
         .B_W(FFE_COEF_W)
     ) u_mul (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .s1_en_i     (strobe_i.pair.mul1),
-        .s2_en_i     (strobe_i.pair.mul2),
-        .a_i         (pair_res_q[phase]),
-        .b_i         (pair_coef_q[phase]),
-        .product_s2_o(pair_prod_s2[phase])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .part_en_i(strobe_i.pair.mul1),
+        .join_en_i(strobe_i.pair.mul2),
+        .a_i      (pair_res_q[phase]),
+        .b_i      (pair_coef_q[phase]),
+        .prod_o   (pair_prod_s2[phase])
     );
+  end
+
+  // Form the high half of each sum for both carries of the low half, and
+  // pick it by that carry, to keep the accumulation loop short
+  acc_t [PHASES-1:0] pair_acc_sum;
+
+  for (genvar phase = 0; phase < PHASES; phase++) begin : g_pair_acc
+    acc_t                prod_ext;
+    logic [  ACC_LO_W:0] lo_total;
+    logic [ACC_HI_W-1:0] hi_total [2];
+
+    assign prod_ext = acc_t'(pair_prod_s2[phase]);
+    assign lo_total = {1'b0, pair_acc_q[phase][ACC_LO_W-1:0]} + {1'b0, prod_ext[ACC_LO_W-1:0]};
+
+    for (genvar carry = 0; carry < 2; carry++) begin : g_carry
+      assign hi_total[carry] = pair_acc_q[phase][ACC_W-1:ACC_LO_W] + prod_ext[ACC_W-1:ACC_LO_W] +
+                               ACC_HI_W'(carry);
+    end
+
+    assign pair_acc_sum[phase] = {hi_total[lo_total[ACC_LO_W]], lo_total[ACC_LO_W-1:0]};
   end
 
   assign pair_acc_en = in_reset_i | strobe_i.pair.acc;
@@ -366,7 +388,7 @@ module mz_rx_ffe
         end else if (strobe_i.pair.first) begin
           pair_acc_q[phase] <= acc_t'(pair_prod_s2[phase]);
         end else begin
-          pair_acc_q[phase] <= pair_acc_q[phase] + acc_t'(pair_prod_s2[phase]);
+          pair_acc_q[phase] <= pair_acc_sum[phase];
         end
       end
     end
@@ -376,17 +398,17 @@ module mz_rx_ffe
   // pair register from the last read in slot 26.
   prod_t tap0_prod_s2;
 
-  mz_rx_mul #(
+  mz_staged_mul #(
       .A_W(RES_W),
       .B_W(FFE_COEF_W)
   ) u_tap0_mul (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .s1_en_i     (strobe_i.tap0_mul1),
-      .s2_en_i     (strobe_i.tap0_mul2),
-      .a_i         (residual_i.residual),
-      .b_i         (pair_coef_q[0]),
-      .product_s2_o(tap0_prod_s2)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .part_en_i(strobe_i.tap0_mul1),
+      .join_en_i(strobe_i.tap0_mul2),
+      .a_i      (residual_i.residual),
+      .b_i      (pair_coef_q[0]),
+      .prod_o   (tap0_prod_s2)
   );
 
   // Add the three parts in slot 36

@@ -1,10 +1,11 @@
-// Two-stage multiplier of the step control
-module mz_nlms_mul #(
+// Two-stage carry-save multiplier
+module mz_staged_mul #(
     parameter int unsigned A_W      = 16,
     parameter int unsigned B_W      = 16,
-    parameter bit          A_SIGNED = 1'b0,
-    parameter bit          B_SIGNED = 1'b0,
-    parameter int unsigned PROD_W   = A_W + B_W
+    parameter bit          A_SIGNED = 1'b1,
+    parameter bit          B_SIGNED = 1'b1,
+    parameter int unsigned PROD_W   = A_W + B_W,
+    parameter int unsigned LO_W     = PROD_W / 2
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -15,25 +16,37 @@ module mz_nlms_mul #(
     output logic [PROD_W-1:0] prod_o
 );
 
-  localparam int unsigned A_EXT_W = A_W + 1;
-  localparam int unsigned B_EXT_W = B_W + 1;
+  localparam int unsigned A_EXT_W = A_SIGNED ? A_W : A_W + 1;
+  localparam int unsigned B_EXT_W = B_SIGNED ? B_W : B_W + 1;
   localparam int unsigned FULL_W = A_EXT_W + B_EXT_W;
-  localparam int unsigned LO_W = PROD_W * 2 / 5;
   localparam int unsigned HI_W = PROD_W - LO_W;
 
   typedef logic [PROD_W-1:0] prod_t;
   typedef logic [LO_W-1:0] lo_t;
   typedef logic [HI_W-1:0] hi_t;
 
-  // Extend the operands by their signedness
+  if (FULL_W < PROD_W || LO_W == 0 || LO_W >= PROD_W) begin : g_width_check
+    $error("mz_staged_mul: PROD_W or LO_W out of range");
+  end
+
+  // Extend an unsigned operand by a zero
   logic signed [A_EXT_W-1:0] a_ext;
   logic signed [B_EXT_W-1:0] b_ext;
 
-  assign a_ext = {A_SIGNED & a_i[A_W-1], a_i};
-  assign b_ext = {B_SIGNED & b_i[B_W-1], b_i};
+  if (A_SIGNED) begin : g_a_signed
+    assign a_ext = a_i;
+  end else begin : g_a_unsigned
+    assign a_ext = {1'b0, a_i};
+  end
 
-  // Reduce the product to a sum and a carry row. The product is taken modulo
-  // 2^PROD_W, so the rows are cut to that width before the addition.
+  if (B_SIGNED) begin : g_b_signed
+    assign b_ext = b_i;
+  end else begin : g_b_unsigned
+    assign b_ext = {1'b0, b_i};
+  end
+
+  // Reduce the rows to a sum and a carry row. The product is taken modulo
+  // 2^PROD_W, so the rows are cut to that width.
   logic [FULL_W-1:0] row_sum;
   logic [FULL_W-1:0] row_carry;
 
@@ -47,9 +60,8 @@ module mz_nlms_mul #(
       .carry_o(row_carry)
   );
 
-  // Add the lower two fifths of the rows in the first stage, where the row
-  // tree is shallow, and the rest in the second, so that neither stage holds
-  // the whole carry chain
+  // Add the low part of the rows behind the row tree, where the first stage
+  // still has time, and keep the high part as two rows
   logic [LO_W:0] lo_total;
   lo_t           mul_lo_s1;
   logic          mul_lo_carry_s1;
@@ -72,7 +84,7 @@ module mz_nlms_mul #(
     end
   end
 
-  // Add the upper parts with the carry of the lower
+  // Add the high part with the carry of the low
   prod_t mul_prod_s2;
   hi_t   hi_total;
 
