@@ -1,15 +1,20 @@
-# Formal proofs, one SymbiYosys job per .sby file in formal/. A job with
-# tasks runs them JOBS at a time, with FORMAL_TIMEOUT for each round, and
-# passes only when every task passes.
+# Formal proofs, one SymbiYosys job per .sby file in formal/. Every task of
+# a job runs on its own, JOBS at a time in the slots of the job pool, with
+# FORMAL_TIMEOUT from its start, and a job passes only when every task passes.
 
 BUILD ?= build
+SLOT ?= dv/mz_slot.sh
 FORMAL_DIR := formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 # The divisor proof takes about 7 minutes alone since P takes the squares of
 # the filtered symbols, and up to 15 on a loaded machine
 FORMAL_TIMEOUT ?= 1800
-FORMAL_PROGRAMS := sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout
+FORMAL_PROGRAMS := sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout flock
+
+# Longest proofs first, so that none of them starts last
+FORMAL_FIRST := mz_nlms_divisor mz_rx_schedule mz_tcs_pm_spread
+FORMAL_ORDER := $(filter $(FORMAL_FIRST),$(FORMAL_JOBS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))
 
 .PHONY: formal
 
@@ -21,35 +26,31 @@ formal:
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
 	@build=$$(cd $(FORMAL_BUILD) && pwd); \
-	passed=0; failed=0; \
-	for job in $(FORMAL_JOBS); do \
-	  echo "formal: $$job running"; \
-	  start=$$(date +%s); \
-	  rc=0; \
+	for job in $(FORMAL_ORDER); do \
 	  tasks=$$(awk '/^\[tasks\]/ { t = 1; next } /^\[/ { t = 0 } t && NF && !/^#/ { print $$1 }' \
 	    "$(FORMAL_DIR)/$$job.sby"); \
 	  if [ -n "$$tasks" ]; then \
-	    rounds=$$(( ($$(echo $$tasks | wc -w) + $(JOBS) - 1) / $(JOBS) )); \
-	    ( cd $(FORMAL_DIR) && timeout $$(( $(FORMAL_TIMEOUT) * rounds )) \
-	      sby -f -j $(JOBS) --prefix "$$build/$$job" "$$job.sby" ) > "$$build/$$job.log" 2>&1 || rc=$$?; \
-	    dirs=$$(for task in $$tasks; do echo "$$build/$${job}_$$task"; done); \
+	    for task in $$tasks; do echo "$$job $$task"; done; \
 	  else \
-	    ( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d "$$build/$$job" "$$job.sby" ) \
-	      > "$$build/$$job.log" 2>&1 || rc=$$?; \
-	    dirs="$$build/$$job"; \
+	    echo "$$job"; \
 	  fi; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  status=PASS; \
-	  for dir in $$dirs; do \
-	    task_status=$$(head -n 1 "$$dir/status" 2>/dev/null | cut -d ' ' -f 1 || true); \
-	    [ "$$task_status" = "PASS" ] || status="$${task_status:-NONE} in $$(basename $$dir)"; \
-	  done; \
-	  if [ "$$rc" -eq 0 ] && [ "$$status" = "PASS" ]; then \
+	done > "$$build/runs"; \
+	echo "formal: $$(wc -l < $$build/runs) proofs of $(words $(FORMAL_JOBS)) jobs on $(JOBS) cores"; \
+	{ FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) xargs -r -P $(JOBS) -L 1 $(SLOT) $(FORMAL_DIR)/mz_formal_run.sh "$$build" \
+	    < "$$build/runs" || true; } | tee "$$build/results" | sed -u 's/^/formal: proof /'; \
+	passed=0; failed=0; \
+	for job in $(FORMAL_JOBS); do \
+	  runs=$$(awk -v job=$$job '$$1 == job' "$$build/runs" | wc -l); \
+	  done_ok=$$(awk -v job=$$job '{ split($$2, label, ":") } label[1] == job && $$1 == "PASS"' \
+	    "$$build/results" | wc -l); \
+	  seconds=$$(awk -v job=$$job '{ split($$2, label, ":") } label[1] == job { s += $$3 } END { print s + 0 }' \
+	    "$$build/results"); \
+	  if [ "$$runs" -gt 0 ] && [ "$$done_ok" -eq "$$runs" ]; then \
 	    echo "formal: PASS $$job ($$seconds s)"; \
 	    passed=$$((passed + 1)); \
 	  else \
-	    echo "formal: FAIL $$job (exit $$rc, status '$$status', $$seconds s, log $(FORMAL_BUILD)/$$job.log)"; \
-	    grep -E 'failed assertion|ERROR|Assert failed' "$$build/$$job.log" | head -n 5 || true; \
+	    echo "formal: FAIL $$job ($$done_ok of $$runs proofs passed, $$seconds s, logs $(FORMAL_BUILD)/$$job*.log)"; \
+	    cat "$$build/$$job"*.log | grep -E 'failed assertion|ERROR|Assert failed' | head -n 5 || true; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
