@@ -20,6 +20,7 @@ EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 PLANTED = ROOT / "dv" / "mutants" / "planted.tsv"
 PLANTED_COLUMNS = ["id", "proof", "file", "old", "new", "reason"]
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
+SLOT = ROOT / "dv" / "mz_slot.sh"
 # The echo canceller's miters need about 670 s of wall-clock time on a loaded
 # machine, so they get twice that before a proof counts as failed
 PROOF_TIMEOUT = 1800
@@ -472,7 +473,7 @@ def draw(arguments):
 
 def run_test(runner, folder, log_folder, words, environment):
     """Result word and line of the runner for one test, run in folder."""
-    command = [str(runner), str(log_folder)] + words
+    command = [str(SLOT), str(runner), str(log_folder)] + words
     output = subprocess.run(command, cwd=folder, env=environment, capture_output=True,
                             text=True, check=False).stdout.strip()
     return (output.split()[0] if output else "NORESULT"), output
@@ -546,17 +547,18 @@ def run_proof(row, proof):
     folder.mkdir(parents=True)
     (folder / f"{module}.sv").write_text(text)
 
-    # Run the prover, and take only an explicit PASS
+    # Run the prover in a slot of the job pool, with the time limit counted from
+    # its start, and take only an explicit PASS
     work = folder / "work"
     log = folder / "sby.log"
-    try:
-        with log.open("w") as output:
-            status = subprocess.run(["sby", "-f", "-d", str(work), str(script)], cwd=PROOFS,
-                                    stdout=output, stderr=subprocess.STDOUT,
-                                    timeout=PROOF_TIMEOUT, check=False).returncode
-    except FileNotFoundError:
+    command = [str(SLOT), "timeout", "-k", "10", str(PROOF_TIMEOUT),
+               "sby", "-f", "-d", str(work), str(script)]
+    with log.open("w") as output:
+        status = subprocess.run(command, cwd=PROOFS, stdout=output, stderr=subprocess.STDOUT,
+                                check=False).returncode
+    if status == 127:
         return None, "proof failed", "sby is not on PATH"
-    except subprocess.TimeoutExpired:
+    if status in (124, 137):
         return None, "proof failed", f"timed out after {PROOF_TIMEOUT} s, see {log.relative_to(ROOT)}"
     status_file = work / "status"
     verdict = status_file.read_text().split()[0] if status_file.is_file() and \
@@ -633,40 +635,39 @@ def run(arguments):
     WORK.mkdir(parents=True, exist_ok=True)
     results = {}
 
-    # Each named test must pass on the unchanged RTL first
-    names = sorted({row["test"] for row in rows if row["test"] in tests and row["id"] not in proofs})
-    baseline = {}
-    print(f"mutants: baseline runs of {len(names)} tests")
-    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_test, runner, ROOT, WORK / "logs" / "baseline",
-                               [name] + tests[name][1], {**os.environ, **tests[name][0]}): name
-                   for name in names}
-        for future in as_completed(futures):
-            baseline[futures[future]], detail = future.result()
-            print(f"baseline {futures[future]}: {detail}")
-
-    # Apply each row to its own copy
-    pending = []
     proved = [row for row in rows if row["id"] in proofs]
-    for row in rows:
-        if row["id"] in proofs:
-            continue
+    simulated = [row for row in rows if row["id"] not in proofs]
+    for row in simulated:
         if row["test"] not in tests:
             results[row["id"]] = ("unknown test", "")
-        elif baseline[row["test"]] != "PASS":
-            results[row["id"]] = ("test fails unchanged", "")
-        else:
-            pending.append(row)
-    print(f"mutants: {len(pending)} mutants on {arguments.jobs} cores")
+    names = sorted({row["test"] for row in simulated if row["test"] in tests})
+    print(f"mutants: {len(proved)} proofs, then baseline runs of {len(names)} tests and "
+          f"{len(simulated)} mutants, on {arguments.jobs} cores")
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_mutant, row, runner, tests): row for row in pending}
-        futures.update({pool.submit(prove_mutant, row, proofs[row["id"]][0]): row
-                        for row in proved})
+        # Start the proofs first, since they take longest
+        futures = {pool.submit(prove_mutant, row, proofs[row["id"]][0]): row for row in proved}
+
+        # Each named test must pass on the unchanged RTL before its rows run
+        baseline = {pool.submit(run_test, runner, ROOT, WORK / "logs" / "baseline",
+                                [name] + tests[name][1], {**os.environ, **tests[name][0]}): name
+                    for name in names}
+        for future in as_completed(baseline):
+            name = baseline[future]
+            result, detail = future.result()
+            print(f"baseline {name}: {detail}", flush=True)
+            for row in simulated:
+                if row["test"] != name:
+                    continue
+                if result == "PASS":
+                    futures[pool.submit(run_mutant, row, runner, tests)] = row
+                else:
+                    results[row["id"]] = ("test fails unchanged", "")
+
         for future in as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
             print(f"{results[row['id']][0]:9} {row['id']} {row['file']}:{row['line']} "
-                  f"{row['test']} {results[row['id']][1] if row['id'] in proofs else ''}".rstrip())
+                  f"{row['test']} {results[row['id']][1] if row['id'] in proofs else ''}".rstrip(), flush=True)
 
     # Table of results and counts
     passed = failed = 0
