@@ -52,23 +52,78 @@ TEST_TIMEOUT ?= 600
 RANDOM_START_DEFINES := MZ_RAM_RANDOM_INIT
 export TB_SOURCES TEST_TIMEOUT RANDOM_START_DEFINES
 
+# Every run of the long steps takes one of JOBS slots in make ci
+SLOT := dv/mz_slot.sh
+
 include tools/tools.mk
 include tools/synth.mk
 include formal/formal.mk
 include dv/mutants/proofs/proofs.mk
 
 # Programs that the checks call
-PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk $(TOOL_PROGRAMS)
+PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk flock $(TOOL_PROGRAMS)
 
 COUNT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
 TEST_LIST = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'
 
 .PHONY: ci check-tools lint elab selftest test coverage mutants loops b2b-model b2b-duplex-model clean
 
-ci: check-tools lint selftest test coverage elab formal mutants
-	@cat $(BUILD)/selftest/summary.txt $(BUILD)/test/summary.txt $(BUILD)/coverage/summary.txt \
-	  $(BUILD)/formal/summary.txt $(BUILD)/mutants/summary.txt \
-	  | awk '/$(COUNT_LINE)/ { p += $$1; f += $$3 } END { printf "ci: %d passed, %d failed\n", p, f }'
+# The short steps run first, one after another. The long steps then run side
+# by side, and their runs share one pool of JOBS slots, so that the machine
+# stays busy until the last run ends and no run's time limit starts before
+# it has a core. A step fails when it exits with an error, even if its count
+# line shows no failure, and a step that keeps a summary fails without one.
+CI := $(BUILD)/ci
+CI_FIRST := lint selftest
+CI_STEPS := mutants formal test coverage elab
+CI_SUMMARY_selftest := $(BUILD)/selftest/summary.txt
+CI_SUMMARY_test := $(BUILD)/test/summary.txt
+CI_SUMMARY_coverage := $(BUILD)/coverage/summary.txt
+CI_SUMMARY_formal := $(BUILD)/formal/summary.txt
+CI_SUMMARY_mutants := $(BUILD)/mutants/summary.txt
+
+# Step $$step with its output in $(CI)/STEP.log and its exit status and time in $(CI)/STEP.status
+CI_RUN = start=$$(date +%s); \
+  status=0; \
+  $(MAKE) --no-print-directory $$step 2>&1 | tee $(CI)/$$step.log | sed -u "s/^/[$$step] /" || status=$$?; \
+  echo "$$status $$(( $$(date +%s) - start ))" > $(CI)/$$step.status
+
+ci: check-tools
+	@rm -rf $(CI) $(foreach step,$(CI_FIRST) $(CI_STEPS),$(CI_SUMMARY_$(step)))
+	@mkdir -p $(CI)/slots
+	@echo $(JOBS) > $(CI)/slots/count
+	@for step in $(CI_FIRST); do \
+	  $(CI_RUN); \
+	  [ "$$status" -eq 0 ] || { echo "ci: $$step failed, so no other step is run"; exit 1; }; \
+	done
+	@echo "ci: $(CI_STEPS) side by side in $(JOBS) slots"
+	@export MZ_SLOTS=$$(cd $(CI)/slots && pwd); \
+	for step in $(CI_STEPS); do \
+	  { $(CI_RUN); } & \
+	done; \
+	wait
+	@for step in $(CI_FIRST) $(CI_STEPS); do \
+	  read -r status seconds < $(CI)/$$step.status || { status=1; seconds=0; }; \
+	  case $$step in \
+	    selftest) summary=$(CI_SUMMARY_selftest) ;; \
+	    test) summary=$(CI_SUMMARY_test) ;; \
+	    coverage) summary=$(CI_SUMMARY_coverage) ;; \
+	    formal) summary=$(CI_SUMMARY_formal) ;; \
+	    mutants) summary=$(CI_SUMMARY_mutants) ;; \
+	    *) summary= ;; \
+	  esac; \
+	  if [ -z "$$summary" ]; then \
+	    count="$$(( status == 0 )) passed, $$(( status != 0 )) failed"; \
+	  else \
+	    count=$$(grep -E '$(COUNT_LINE)' $$summary 2> /dev/null | tail -n 1 || true); \
+	  fi; \
+	  echo "$$step $$status $$seconds $${count:-none}"; \
+	done | awk ' \
+	  { p = $$4 + 0; f = $$6 + 0; note = "" } \
+	  $$4 == "none" { f = 1; note = ", no count line" } \
+	  $$2 != 0 && f == 0 { f = 1; note = ", exit status " $$2 } \
+	  { printf "ci: %-8s %5d s  %d passed, %d failed%s\n", $$1, $$3, p, f, note; passed += p; failed += f } \
+	  END { printf "ci: %d passed, %d failed\n", passed, failed; exit failed > 0 }'
 
 check-tools:
 	@for program in $(PROGRAMS); do \
@@ -91,17 +146,12 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@echo "elab: synthesis lint, $* build ($(PARAMS_$*))"
-	$(call SYNTH_LINT,$(RTL_F),$(PARAMS_$*))
+	$(SLOT) $(call SYNTH_LINT,$(RTL_F),$(PARAMS_$*))
 
-# Every test of every bench in the simulator, then again from random initial state.
-# The back-to-back runs take minutes each, so they run once, from random state.
-RANDOM_ONLY_BENCHES := b2b
-
-test: $(addprefix test-,$(BENCHES))
-	@cat $(addsuffix /runs,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/runs
-	@cat $(addsuffix /results,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/results
-	@awk -v runs=$$(wc -l < $(BUILD)/test/runs) ' \
-	  FILENAME == ARGV[1] { sub(/#.*/, ""); if (NF) known[$$1] = 1; next } \
+# Results of the runs listed in $(1)/runs, from $(1)/results, into $(1)/summary.txt.
+# A known failure is reported but not counted, and a run with no result fails.
+COUNT_RUNS = awk -v runs=$$(wc -l < $(1)/runs) ' \
+	  FILENAME == ARGV[1] { sub(/\#.*/, ""); if (NF) known[$$1] = 1; next } \
 	  { name = $$2; sub(/\..*/, "", name) } \
 	  $$1 == "PASS" { passed++; if (name in known) print "note: " $$2 " passes and can leave the known failures"; next } \
 	  name in known { known_failed++; print "known failure: " $$0; next } \
@@ -112,7 +162,17 @@ test: $(addprefix test-,$(BENCHES))
 	    if (known_failed) print known_failed " known failures"; \
 	    printf "%d passed, %d failed\n", passed, failed; \
 	    exit (failed > 0 || runs == 0) \
-	  }' $(or $(wildcard $(KNOWN_FAILURES)),/dev/null) $(BUILD)/test/results | tee $(BUILD)/test/summary.txt
+	  }' $(or $(wildcard $(KNOWN_FAILURES)),/dev/null) $(1)/results | tee $(1)/summary.txt
+
+# Every test of every bench in the simulator, then again from random initial state.
+# The back-to-back runs take minutes each, so they run once, from random state.
+RANDOM_ONLY_BENCHES := b2b
+
+# The back-to-back runs are the longest, so their bench starts first
+test: $(addprefix test-,$(filter b2b,$(BENCHES)) $(filter-out b2b,$(BENCHES)))
+	@cat $(addsuffix /runs,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/runs
+	@cat $(addsuffix /results,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/results
+	@$(call COUNT_RUNS,$(BUILD)/test)
 
 test-%:
 	@rm -rf $(BUILD)/test/$*
@@ -124,10 +184,10 @@ test-%:
 	  | cat $(if $(filter $*,$(RANDOM_ONLY_BENCHES)),,$(BUILD)/test/$*/list) - > $(BUILD)/test/$*/runs
 	@touch $(BUILD)/test/$*/results
 	@echo "test: building the $* testbench"
-	@$(call bench_env,$*) $(call SIM_BUILD,$(BUILD)/test/$*) | tee $(BUILD)/test/$*/build.txt
+	@$(call bench_env,$*) $(SLOT) $(call SIM_BUILD,$(BUILD)/test/$*) | tee $(BUILD)/test/$*/build.txt
 	@if grep -q '^BUILT' $(BUILD)/test/$*/build.txt; then \
 	  echo "test: $$(wc -l < $(BUILD)/test/$*/runs) runs of the $* testbench on $(JOBS) cores"; \
-	  { $(call bench_env,$*) xargs -r -P $(JOBS) -L 1 $(SIM_RUN) $(BUILD)/test/$* \
+	  { $(call bench_env,$*) xargs -r -P $(JOBS) -L 1 $(SLOT) $(SIM_RUN) $(BUILD)/test/$* \
 	      < $(BUILD)/test/$*/runs || true; } | tee $(BUILD)/test/$*/results; \
 	else \
 	  cat $(BUILD)/test/$*/logs/build.log; \
@@ -197,10 +257,13 @@ b2b-duplex-model:
 loops:
 	python3 dv/loops/mz_loops.py --b2b
 
-# Deliberate one-line faults in copies of the RTL, each run against its test
+# Deliberate one-line faults in copies of the RTL, each run against its test.
+# The baseline runs keep their own compiled images, because make test clears
+# its own while both run in make ci.
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	@{ $(foreach b,$(BENCHES),echo '$(call bench_tests,$(b))|$(call bench_env,$(b))';) } > $(BUILD)/mutants/benches
+	@{ $(foreach b,$(BENCHES),echo '$(call bench_tests,$(b))|$(call bench_env,$(b)) SIM_CACHE=$(BUILD)/mutants/cache/$(b)';) } \
+	  > $(BUILD)/mutants/benches
 	@python3 dv/mutants/mz_mutants.py run --jobs $(JOBS) --runner $(SIM_RUN) \
 	  --benches $(BUILD)/mutants/benches | tee $(BUILD)/mutants/summary.txt
 

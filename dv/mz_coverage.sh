@@ -65,7 +65,7 @@ for ((image = 0; image < images; image++)); do
   for list in "${filelists[@]}"; do
     sources+=(-f "$list")
   done
-  if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+  if ! dv/mz_slot.sh verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
     -j "$jobs" -Mdir "$dir/obj$image" --top-module "$top" "${options[@]}" "$dir/scope.vlt" \
     "${sources[@]}" ${TB_SOURCES:-} > "$dir/build$image.log" 2>&1; then
@@ -112,7 +112,7 @@ export dir top timeout_s
 # Run every test
 echo "coverage: $(wc -l < "$dir/runs") runs of $top on $jobs cores"
 start=$SECONDS
-xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one < "$dir/runs" | tee "$dir/results"
+xargs -r -P "$jobs" -L 1 dv/mz_slot.sh bash -c 'run_one "$@"' run_one < "$dir/runs" | tee "$dir/results"
 echo "coverage: runs of $top took $((SECONDS - start)) s"
 
 # Count the results, allowing the known failures
