@@ -36,6 +36,15 @@ TB_TOP_b2b := mz_b2b_tb
 DUT_b2b := $(TOP)
 TESTS_b2b := dv/b2b/tests.list
 SOURCES_b2b := dv/b2b/mz_b2b_channel.c dv/b2b/mz_b2b_float.c
+# Back-to-back runs at the specification's lengths, for a release (make link)
+FILES_link := $(FILES_b2b)
+TB_TOP_link := $(TB_TOP_b2b)
+DUT_link := $(DUT_b2b)
+TESTS_link := dv/b2b/link.list
+SOURCES_link := $(SOURCES_b2b)
+# A link run is about 150,000 frames, several hours of the simulator on a loaded machine
+LINK_TIMEOUT ?= 21600
+
 bench_files = $(or $(FILES_$(1)),dv/unit/$(1)/tb.f)
 bench_tests = $(or $(TESTS_$(1)),dv/unit/$(1)/tests.list)
 bench_top = $(or $(TB_TOP_$(1)),mz_$(1)_tb)
@@ -66,7 +75,7 @@ PROGRAMS := verilator slang gcc python3 shuf timeout xargs awk flock $(TOOL_PROG
 COUNT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
 TEST_LIST = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d'
 
-.PHONY: ci check-tools lint elab selftest test coverage mutants loops b2b-model b2b-duplex-model clean
+.PHONY: ci check-tools lint elab selftest test coverage mutants link loops b2b-model b2b-duplex-model clean
 
 # The short steps run first, one after another. The long steps then run side
 # by side, and their runs share one pool of JOBS slots, so that the machine
@@ -166,7 +175,7 @@ COUNT_RUNS = awk -v runs=$$(wc -l < $(1)/runs) ' \
 
 # Every test of every bench in the simulator, then again from random initial state.
 # The back-to-back runs take minutes each, so they run once, from random state.
-RANDOM_ONLY_BENCHES := b2b
+RANDOM_ONLY_BENCHES := b2b link
 
 # The back-to-back runs are the longest, so their bench starts first
 test: $(addprefix test-,$(filter b2b,$(BENCHES)) $(filter-out b2b,$(BENCHES)))
@@ -192,6 +201,11 @@ test-%:
 	else \
 	  cat $(BUILD)/test/$*/logs/build.log; \
 	fi
+
+# The back-to-back tests at full length, outside make ci
+link:
+	@$(MAKE) --no-print-directory test-link TEST_TIMEOUT=$(LINK_TIMEOUT)
+	@$(call COUNT_RUNS,$(BUILD)/test/link)
 
 # Line, branch and cover-point coverage of the RTL with Verilator, on the tests of
 # dv/tests/coverage.list. Any failed run, missing data, figure under target or
