@@ -152,6 +152,11 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           -27.7 to -35.0 dB, where the code
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
+``make ci`` in about half an    Not measured with the     Expected 30 to 35 minutes on 8
+hour                            steps side by side        cores, and 116 to 133 minutes on
+                                                          2 cores, from the summed processor
+                                                          time of the runs. See Proofs and
+                                                          mutants below.
 Every cover point hit           84 of 96, the rest listed ``make coverage`` (96.8 % of
                                 under Cover points not    lines and 96.8 % of branches, both
                                 reached                   above their 90 % target)
@@ -248,8 +253,24 @@ Link and back-to-back testbench
   fixed-point model, because the model holds four pairs. On pairs 2 and 3
   the reference is the bench's own floating-point equalizer on the design's
   residuals, so a fault of their front end or echo canceller is not found.
-- Echo training in the back-to-back tests is shortened to 3,000 to 6,000
-  symbols, below the 30,000 of the ERLE target.
+- Echo training in the back-to-back tests of ``make test`` is shortened to
+  3,000 to 6,000 symbols, below the 30,000 of the ERLE target. Only
+  ``make link`` trains for 30,000 symbols or more.
+- The sequencer tests of ``make test`` (``b2b_startup``, ``b2b_l1_*``,
+  ``b2b_los_*``, ``b2b_l2_rate``, ``b2b_uc1`` and ``b2b_uc4``) shorten
+  segment 2 to 300 symbols. This is below the echo canceller's 384-symbol
+  hold, so the master's preliminary echo training makes no update, and below
+  the length that the startup specification requires for the slave's timing
+  loop to settle. The manual tests (``b2b_data_*``, ``b2b_duplex_*``,
+  ``b2b_postcursor`` and ``b2b_rx_backpressure``) shorten it to 1,000
+  symbols, which is also too short for the slave's loop on the short loop
+  (below for the full-duplex tests). ``make link`` uses the reset value,
+  16,384.
+- ``b2b_uc1`` in ``make test`` runs without NEXT, which use case 1 includes.
+  ``make link`` runs it with ``+NEXT``.
+- ``make link`` has not been run in full. One of its runs was started to
+  see that it starts correctly (verification document, section Continuous
+  integration).
 - The timing detector works on y(n), after the feedback sum, so the loop
   settles where the precursor at y vanishes. Once the equalizer adapts, it
   removes that precursor at any sampling phase, and the loop keeps no
@@ -512,12 +533,25 @@ Design
 
 Proofs and mutants
 
-- ``make ci`` took 58 minutes on 8 cores in the last run of ``.ci/run`` on
-  a clean checkout, where half an hour is the aim, and synthesis ran beside
-  it for part of that time. The back-to-back tests, coverage and the three
-  long proofs (mz_nlms_divisor 447 s and mz_rx_schedule 306 s, run one job
-  at a time) take most of it. On a
-  machine with 2 cores the run can exceed the 2-hour limit of CI.
+- ``make ci`` took 58 to 66 minutes on 8 cores in the last runs of
+  ``.ci/run``, where half an hour is the aim, with its steps one after
+  another. The steps now run side by side in one pool of ``JOBS`` slots,
+  which is expected to bring it to about 30 to 35 minutes on 8 cores, but
+  ``make ci`` has not been run whole in this form. The summed processor
+  time of its runs is estimated at 231 to 265 minutes, so on a machine with
+  2 cores the run is expected to take 116 to 133 minutes, at or above the
+  2-hour limit of CI (verification document, section Continuous
+  integration). The top-level tests (62 minutes, half of it the random-start
+  pass), the back-to-back tests (49 to 83 minutes, 9 of their 22 runs known
+  failures) and the mutants (52 minutes) take most of it. Only a change of
+  what the checks run, such as fewer random-start runs or a shared baseline
+  for the mutants and ``make test``, can bring it well inside the limit.
+- Every run's time limit is wall-clock time. The slots keep ``make ci`` from
+  loading the machine beyond ``JOBS`` runs, but not other jobs on the same
+  machine. In a run of ``make ci`` with the steps one after another and
+  ``JOBS=8`` on a machine loaded by other jobs to a load average of 30 to
+  86, the first eight back-to-back runs all reached the 600 s limit, and
+  each run counts as failed.
 - The proof mz_tcs_pm_spread proves the spread bound of 5B at every symbol.
   The tighter bound of 4B from the fifth symbol on is checked in simulation
   by the decoder's checker only.

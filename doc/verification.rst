@@ -892,6 +892,47 @@ that it ran to the end, took 160 s on one core. To run one by hand, use the simu
 ``dv/model/mz_model.c``, ``dv/b2b/mz_b2b_channel.c`` and
 ``dv/b2b/mz_b2b_float.c``, and the top ``mz_b2b_tb``.
 
+Lengths
+~~~~~~~
+
+The tests of ``make test`` are shortened so that they fit in ``make ci``.
+``make link`` runs the data, full-duplex, startup and use case 1 tests at
+full length, as listed in ``dv/b2b/link.list``, outside ``make ci``. The
+lengths in symbols are:
+
+======================= ================ =============== ================ ================
+Length                  Specification    ``make test``,  ``make test``,   ``make link``
+                                         manual          sequencer
+                                         bring-up        bring-up
+======================= ================ =============== ================ ================
+``SEQ_SEG2``            16,384           1,000           300              16,384
+``SEQ_SEG3``            16,384           6,000           3,000            30,000
+``SEQ_SEG4``            32,768           6,000           3,000            32,768
+``SEQ_SEG5``            32,768           3,000           2,000            32,768
+Final echo training,    30,000 (ERLE     6,000           3,000            32,768 and
+master and slave        target)                                           30,000
+DATA                    40,000 (use      500 and 3,000   600 (2,000 in    40,000
+                        case 1)                          ``b2b_uc1``)
+======================= ================ =============== ================ ================
+
+The specification column gives the reset values of the segment registers,
+whose range is 1 to 2^20 - 1. ``make link`` raises ``SEQ_SEG3`` above its
+reset value because it is the slave's final echo training, and keeps the
+other segments at their reset values. ``b2b_uc1`` in ``make link`` adds
+``+NEXT`` and ``+FULL``, so that it runs use case 1 as required, with NEXT
+on every pair. Both targets keep the relaxed ``SEQ_ERLE_MIN`` and
+``SEQ_MSE_MAX`` of the sequencer bring-up.
+
+Segment 2 is the one length of ``make test`` that falls below what the
+specification requires. It must be long enough for the slave's timing loop
+to settle, which 1,000 symbols are not on the short loop, and at 300 symbols
+it is also shorter than the echo canceller's 384-symbol hold, so the
+master's preliminary echo training makes no update. The specification sets
+no other lower bound on a segment, and the 30,000 training symbols are where
+the ERLE target is measured, not a minimum. The DATA runs of ``make test``
+are kept as they are, because a shorter run would let known failures pass
+unseen (``b2b_uc1`` leaves DATA about 1,500 symbols into its run).
+
 Running the tests
 -----------------
 
@@ -1067,8 +1108,10 @@ Formal proofs
 ``make formal`` runs one SymbiYosys job for each ``.sby`` file in ``formal/``,
 with Yices as the solver, or Bitwuzla where the job names it. A job passes
 only when it ends with PASS within the time-out of ``formal/formal.mk``. A job
-split into tasks runs ``JOBS`` tasks at a time, gets the time-out once for
-each round of tasks, and passes only when every task passes. Each proof top starts in reset and leaves
+split into tasks passes only when every task passes. Every task runs on its
+own, ``JOBS`` at a time, and gets the whole time-out from its own start. The
+longest jobs (mz_nlms_divisor, mz_rx_schedule and mz_tcs_pm_spread) start
+first. The time given for a job with tasks is the sum over its tasks. Each proof top starts in reset and leaves
 every input free that no assumption names. The proof front end reads
 immediate assertions and clocked ``assert property`` of one expression, so the
 properties are written in that form in ``formal/``. The same properties run in
@@ -1269,6 +1312,13 @@ wall-clock time on a loaded machine. An earlier run with a limit of 900 s
 stopped both while other jobs held the machine, which is why the limit is
 now 1800 s.
 
+``make mutants`` starts the proofs first, because they take longest, then the
+baseline runs of the rows' tests on the unchanged RTL. Each row starts as soon
+as its test has passed unchanged. The baseline runs keep their compiled images
+in ``build/mutants/cache``, apart from those of ``make test``, which clears its
+own when it starts. In ``make ci`` the proof limit counts from the proof's
+start in its slot, not from the time it was queued.
+
 Coverage
 --------
 
@@ -1278,7 +1328,8 @@ of every run and writes ``build/coverage/report.txt``. The report gives the
 figures, the hits of every cover point with the runs that reached it, and
 every missed line and branch. ``make coverage-top``, ``make coverage-ec`` and
 ``make coverage-viterbi`` run one testbench's share without the checks.
-``make ci`` runs ``coverage`` after ``test``.
+``make ci`` runs ``coverage`` beside ``test`` (section Continuous
+integration).
 
 The design is every file under ``rtl/``. A line or branch point counts once
 per place in the source and is hit when any instance of its module hits it,
@@ -1333,9 +1384,7 @@ machine that other jobs loaded, so each step takes longer than it will in
 CI. The whole target took about 14 minutes. Building Verilator's top-level
 image is the largest step, and the longest runs are ``rx_decision_echo``
 (180 s) and ``tx_pam_all`` (144 s). The target was not timed with
-``JOBS=8`` on an idle machine. There the runs should take little more than
-the longest run, and the build a few minutes, so coverage is expected to add
-about 5 to 10 minutes to the 28 minutes of ``make ci``.
+``JOBS=8`` on an idle machine.
 
 ================= ============== ========================== ===============
 Testbench         Build          Runs                       Run time
@@ -1459,3 +1508,127 @@ Point                                     What it is                            
 
 The older cover points of the checkers (``apb_checker``, ``ctl_checker`` and
 ``seq_checker``) are counted in the same way and listed in the report.
+
+Continuous integration
+----------------------
+
+``make ci`` runs the checks of every landing, and ``.ci/run`` installs what
+they need and runs it in CI. ``lint`` and ``selftest`` run first, one after
+the other, and a failure of either ends the run. ``mutants``, ``formal``,
+``test``, ``coverage`` and ``elab`` then start together. Each simulator run,
+Verilator build and run, proof task and synthesis lint of these steps waits
+for one of ``JOBS`` slots (``dv/mz_slot.sh``) before it starts, so that no
+more than ``JOBS`` of them run at once, and a run's time limit starts only
+when it has its slot. Within each step the longest work starts first: the
+mutant proofs, the back-to-back testbench, and the proofs mz_nlms_divisor,
+mz_rx_schedule and mz_tcs_pm_spread. The output of every step is printed as
+it comes, with the step's name in brackets, and kept in
+``build/ci/STEP.log``. Outside ``make ci`` no slots are used, so a single
+step such as ``make test JOBS=2`` runs as before.
+
+At the end ``make ci`` prints a line for each step with its wall-clock time
+and its count, then the total as ``ci: N passed, N failed``, and fails if any
+step failed. A step that exits with an error counts as failed even if its
+count shows no failure, and a step that leaves no count line counts as one
+failure. ``lint`` and ``elab`` have no count of their own and count as one
+check each.
+
+Run time
+~~~~~~~~
+
+The requirements aim at about half an hour for ``make ci`` on 8 cores, and
+CI stops a run after 2 hours. Before the steps ran side by side, the last
+runs of ``.ci/run`` took 58 to 66 minutes on 8 cores, the sum of the steps.
+The times below come from a run of ``make ci`` on 8 cores with the steps one
+after another, stopped during ``test`` because other jobs loaded the machine
+to a load average of 30 to 110, from single runs and steps timed on the same
+loaded machine, and from the earlier runs given in the sections above.
+Processor times were taken with ``/usr/bin/time`` and do not depend on the
+load as much as wall-clock times do.
+
+These are the wall-clock times of the steps and their longest runs:
+
+=============================== ================ ============================================ ==============================
+Step                            Wall-clock time  Longest runs                                 Measured by
+=============================== ================ ============================================ ==============================
+``lint``                        22 s             Verilator on the full build, 17 s            ``make ci``, 8 cores
+``selftest``                    6 s                                                           ``make ci``, 8 cores
+``test``, top level             8 min 29 s for   ``tx_long_jitter`` 180 s and 167 s (random   ``make ci``, 8 cores
+                                122 runs         start), ``ec_erle_short`` 115 s,
+                                                 ``ec_erle_short_clipping`` 105 s,
+                                                 ``ec_erle_medium`` 104 s
+``test``, back to back          not finished     The first eight runs, started together,      ``make ci``, 8 cores
+                                                 all reached the 600 s limit
+``test``, back to back,         953 s            ``b2b_data_short`` 953 s (308 s of           ``make test-b2b JOBS=2``
+``b2b_data_short`` and                           processor time, a known failure),
+``b2b_startup``                                  ``b2b_startup`` 611 s (185 s)
+``test``, units                 4 s to 9 s a run ``ec_random`` 9 s (4 s of processor time)    ``make test-ec JOBS=1``
+``coverage``                    about 14 min     Top-level build 282 s,                       ``make coverage JOBS=2``
+                                                 ``rx_decision_echo`` 180 s,
+                                                 ``tx_pam_all`` 144 s
+``elab``                        22 s             Full build                                   ``make elab JOBS=2``
+``formal``                      1,533 s          mz_nlms_divisor 589 s, mz_tcs_pm_spread      ``make formal JOBS=2``
+                                                 562 s for 8 tasks, mz_rx_schedule 316 s
+``mutants``                     not timed whole  Proofs of m013 and m017 about 670 s each     ``make mutants``
+                                                 (470 s of processor time)
+=============================== ================ ============================================ ==============================
+
+The ``make ci`` figures are from the run that was stopped, with
+``JOBS=8``. The figures of ``coverage``, ``formal`` and ``mutants`` are those
+of the sections above. Single top-level runs, timed again with their
+processor time (``tx_underrun``, ``seq_erle``, ``rx_decision_echo`` and
+``ec_erle_long``, 6 runs), used 94 % of the wall-clock time that the stopped
+run gave them. The two back-to-back runs used 13.6 ms (``b2b_startup``) and
+15.5 ms (``b2b_data_short``) of processor time per frame, against about 8 ms
+in the earlier whole run of ``b2b_data_short`` (160 s), so the processor
+time itself grows on a loaded machine.
+
+The run time of ``make ci`` with the steps side by side is close to the
+summed processor time of its runs divided by the number of cores, as long
+as no single run is longer than that. The sum is estimated from the figures
+above as follows:
+
+========================== =============== ===================================================
+Step                       Processor time  Basis
+========================== =============== ===================================================
+``lint``, ``selftest``,    1 min           Wall-clock times above
+``elab``
+``test``, top level        62 min          94 % of the 3,949 s summed over the 122 runs
+``test``, back to back     49 to 83 min    About 366,000 frames over the 22 runs, at 8 ms
+                                           to 13.6 ms a frame
+``test``, units            4 min           About 60 runs of 4 s
+``coverage``               28 min          Two cores over the 14 minutes of
+                                           ``make coverage JOBS=2``, as an upper bound
+``formal``                 35 min          The proof times above, with two cores for the
+                                           spread proof's tasks
+``mutants``                52 min          1,914 s for the six proofs, 458 s for the
+                                           baseline runs and at most 720 s for the 24 runs
+Total                      231 to 265 min
+========================== =============== ===================================================
+
+On 8 cores this gives 29 to 33 minutes, plus the last runs that end alone.
+The longest runs (mz_nlms_divisor, the mutant proofs, the back-to-back
+runs) take 3 to 11 minutes and start first, so the run should end within
+about 35 minutes. On 2 cores it gives 116 to 133 minutes, at or above the
+2-hour limit of CI, so ``make ci`` is not yet safely inside that limit on a
+2-core machine (known issues). ``make ci`` with the steps side by side has
+not been run whole yet.
+
+Release runs
+~~~~~~~~~~~~
+
+``make link`` runs the tests of ``dv/b2b/link.list`` in the back-to-back
+testbench, once each from a random start state, with ``LINK_TIMEOUT``
+(21,600 s) as the limit of each run, and prints the same count as
+``make test``. The listed known failures apply by test name. It runs
+``b2b_uc1`` (use case 1 with ``+FULL`` and ``+NEXT``), the three data tests,
+``b2b_startup`` and the three full-duplex tests at the lengths given in
+section Lengths. A data or startup run is about 150,000 frames, against
+14,000 to 21,000 in ``make test``, so one run takes about 20 to 40 minutes
+of one core and the whole target a few hours.
+
+``make link`` has not been run in full. Its ``b2b_data_short`` run was
+started alone (``make test-link`` with a limit of 1,500 s), printed the
+segment lengths 16,384, 30,000, 32,768 and 32,768 and a cycle budget of
+153,470 frames, moved the slave's pairs into ECHO_TRAIN at frame 16,501 and
+reached frame 26,000 with no error, after which it was stopped.

@@ -109,7 +109,11 @@ testbench, once as listed and once from a random start state; the
 back-to-back tests, which take minutes each, run once from a random start
 state), `coverage` (see below), `elab` (synthesis lint: no latches, loops,
 undriven or multiply driven nets), `formal` (SymbiYosys proofs) and `mutants` (deliberate
-one-line faults in copies of the RTL). `make synth` synthesizes the full
+one-line faults in copies of the RTL). `lint` and `selftest` run first, and
+the other steps then run side by side, their runs sharing `JOBS` cores
+(default: all). Each step prints its time and count at the end, followed by
+the total. `make link` runs the back-to-back tests at full length, which
+takes hours and is not part of `make ci`. `make synth` synthesizes the full
 design. `make loops` regenerates the test loop tables in `dv/tests/cases`
 and needs Python with NumPy and SciPy. The tools that run each step, and
 their versions, are given in `tools/README.rst`.
@@ -118,7 +122,7 @@ their versions, are given in `tools/README.rst`.
 merges their line, branch and cover-point coverage and fails when a run
 fails, data is missing, the line or branch figure of the RTL is under 90 %
 or a cover point is never hit (unless it is listed as known). `make ci` runs
-it after `test`. The test set, the exclusions and the cover points are given
+it beside `test`. The test set, the exclusions and the cover points are given
 in `doc/verification.rst`, section Coverage.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
@@ -139,6 +143,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 96.8 % line, 96.8 % branch, 84 of 96 cover points (12 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
+| Duration of `make ci` through `.ci/run`, 8 cores | not yet measured with the steps side by side | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,158,110 cells, 21.53 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 111,611 cells, 2.83 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -2.12 ns (missed) | 0 ns or more | `make synth` |
