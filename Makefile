@@ -272,6 +272,7 @@ loops:
 	python3 dv/loops/mz_loops.py --b2b
 
 # Deliberate one-line faults in copies of the RTL, each run against its test.
+# MUTANT_ARGS passes options such as --unit to the runner.
 # The baseline runs keep their own compiled images, because make test clears
 # its own while both run in make ci.
 mutants:
@@ -279,7 +280,7 @@ mutants:
 	@{ $(foreach b,$(BENCHES),echo '$(call bench_tests,$(b))|$(call bench_env,$(b)) SIM_CACHE=$(BUILD)/mutants/cache/$(b)';) } \
 	  > $(BUILD)/mutants/benches
 	@python3 dv/mutants/mz_mutants.py run --jobs $(JOBS) --runner $(SIM_RUN) \
-	  --benches $(BUILD)/mutants/benches | tee $(BUILD)/mutants/summary.txt
+	  --benches $(BUILD)/mutants/benches $(MUTANT_ARGS) | tee $(BUILD)/mutants/summary.txt
 
 clean:
 	rm -rf $(BUILD)
