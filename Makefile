@@ -42,7 +42,7 @@ TB_TOP_link := $(TB_TOP_b2b)
 DUT_link := $(DUT_b2b)
 TESTS_link := dv/b2b/link.list
 SOURCES_link := $(SOURCES_b2b)
-# A link run is about 150,000 frames, several hours of the simulator on a loaded machine
+# A link run is about 150,000 frames, which can take hours on a loaded machine
 LINK_TIMEOUT ?= 21600
 
 bench_files = $(or $(FILES_$(1)),dv/unit/$(1)/tb.f)
