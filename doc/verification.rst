@@ -1566,7 +1566,7 @@ Step                            Wall-clock time  Longest runs                   
 ``coverage``                    about 14 min     Top-level build 282 s,                       ``make coverage JOBS=2``
                                                  ``rx_decision_echo`` 180 s,
                                                  ``tx_pam_all`` 144 s
-``elab``                        22 s             Full build                                   ``make elab JOBS=2``
+``elab``                        10 s to 22 s     Both builds together                         ``make elab JOBS=2``
 ``formal``                      1,533 s          mz_nlms_divisor 589 s, mz_tcs_pm_spread      ``make formal JOBS=2``
                                                  562 s for 8 tasks, mz_rx_schedule 316 s
 ``mutants``                     not timed whole  Proofs of m013 and m017 about 670 s each     ``make mutants``
