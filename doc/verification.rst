@@ -1563,9 +1563,9 @@ Step                            Wall-clock time  Longest runs                   
 ``b2b_data_short`` and                           processor time, a known failure),
 ``b2b_startup``                                  ``b2b_startup`` 611 s (185 s)
 ``test``, units                 4 s to 9 s a run ``ec_random`` 9 s (4 s of processor time)    ``make test-ec JOBS=1``
-``coverage``                    about 14 min     Top-level build 282 s,                       ``make coverage JOBS=2``
-                                                 ``rx_decision_echo`` 180 s,
-                                                 ``tx_pam_all`` 144 s
+``coverage``                    24 min (1,437 s) Top-level build 382 s, its 27 runs 914 s,    ``make coverage JOBS=2``
+                                                 ``tx_pam_all`` 334 s,
+                                                 ``rx_decision_echo`` 305 s
 ``elab``                        10 s to 22 s     Both builds together                         ``make elab JOBS=2``
 ``formal``                      1,533 s          mz_nlms_divisor 589 s, mz_tcs_pm_spread      ``make formal JOBS=2``
                                                  562 s for 8 tasks, mz_rx_schedule 316 s
@@ -1574,8 +1574,10 @@ Step                            Wall-clock time  Longest runs                   
 =============================== ================ ============================================ ==============================
 
 The ``make ci`` figures are from the run that was stopped, with
-``JOBS=8``. The figures of ``coverage``, ``formal`` and ``mutants`` are those
-of the sections above. Single top-level runs, timed again with their
+``JOBS=8``. ``make coverage`` was timed whole with its processor time on
+the loaded machine, and gave the figures of section Coverage again (96.8 %
+of lines and of branches, 84 of 96 cover points). The figures of ``formal``
+and ``mutants`` are those of the sections above. Single top-level runs, timed again with their
 processor time (``tx_underrun``, ``seq_erle``, ``rx_decision_echo`` and
 ``ec_erle_long``, 6 runs), used 94 % of the wall-clock time that the stopped
 run gave them. The two back-to-back runs used 13.6 ms (``b2b_startup``) and
@@ -1597,19 +1599,18 @@ Step                       Processor time  Basis
 ``test``, back to back     49 to 83 min    About 366,000 frames over the 22 runs, at 8 ms
                                            to 13.6 ms a frame
 ``test``, units            4 min           About 60 runs of 4 s
-``coverage``               28 min          Two cores over the 14 minutes of
-                                           ``make coverage JOBS=2``, as an upper bound
+``coverage``               25 min          Measured, 1,497 s
 ``formal``                 35 min          The proof times above, with two cores for the
                                            spread proof's tasks
 ``mutants``                52 min          1,914 s for the six proofs, 458 s for the
                                            baseline runs and at most 720 s for the 24 runs
-Total                      231 to 265 min
+Total                      228 to 262 min
 ========================== =============== ===================================================
 
 On 8 cores this gives 29 to 33 minutes, plus the last runs that end alone.
 The longest runs (mz_nlms_divisor, the mutant proofs, the back-to-back
 runs) take 3 to 11 minutes and start first, so the run should end within
-about 35 minutes. On 2 cores it gives 116 to 133 minutes, at or above the
+about 35 minutes. On 2 cores it gives 114 to 131 minutes, at or above the
 2-hour limit of CI, so ``make ci`` is not yet safely inside that limit on a
 2-core machine (known issues). ``make ci`` with the steps side by side has
 not been run whole yet.
