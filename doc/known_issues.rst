@@ -153,7 +153,7 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
 ``make ci`` in about half an    Not measured with the     Expected 30 to 35 minutes on 8
-hour                            steps side by side        cores, and 114 to 131 minutes on
+hour                            steps side by side        cores, and 109 to 126 minutes on
                                                           2 cores, from the summed processor
                                                           time of the runs. See Proofs and
                                                           mutants below.
@@ -538,8 +538,8 @@ Proofs and mutants
   another. The steps now run side by side in one pool of ``JOBS`` slots,
   which is expected to bring it to about 30 to 35 minutes on 8 cores, but
   ``make ci`` has not been run whole in this form. The summed processor
-  time of its runs is estimated at 228 to 262 minutes, so on a machine with
-  2 cores the run is expected to take 114 to 131 minutes, at or above the
+  time of its runs is estimated at 217 to 251 minutes, so on a machine with
+  2 cores the run is expected to take 109 to 126 minutes, at or above the
   2-hour limit of CI (verification document, section Continuous
   integration). The top-level tests (62 minutes, half of it the random-start
   pass), the back-to-back tests (49 to 83 minutes, 9 of their 22 runs known

@@ -1567,17 +1567,20 @@ Step                            Wall-clock time  Longest runs                   
                                                  ``tx_pam_all`` 334 s,
                                                  ``rx_decision_echo`` 305 s
 ``elab``                        10 s to 22 s     Both builds together                         ``make elab JOBS=2``
-``formal``                      1,533 s          mz_nlms_divisor 589 s, mz_tcs_pm_spread      ``make formal JOBS=2``
-                                                 562 s for 8 tasks, mz_rx_schedule 316 s
-``mutants``                     not timed whole  Proofs of m013 and m017 about 670 s each     ``make mutants``
-                                                 (470 s of processor time)
+``formal``                      1,248 s          mz_nlms_divisor 1,085 s, mz_rx_schedule      ``make formal JOBS=2``
+                                                 759 s, mz_tcs_pm_spread 602 s over its 8
+                                                 tasks (the longest 158 s)
+``mutants``, the 5 rows of the  1,473 s          Proofs of m013 and m017, about 450 s of      ``make mutants JOBS=1``
+echo canceller                                   processor time each                          ``MUTANT_ARGS="--unit ec"``
 =============================== ================ ============================================ ==============================
 
 The ``make ci`` figures are from the run that was stopped, with
-``JOBS=8``. ``make coverage`` was timed whole with its processor time on
-the loaded machine, and gave the figures of section Coverage again (96.8 %
-of lines and of branches, 84 of 96 cover points). The figures of ``formal``
-and ``mutants`` are those of the sections above. Single top-level runs, timed again with their
+``JOBS=8``. ``make coverage`` and ``make formal`` were timed whole with
+their processor time on the loaded machine (1,497 s and 1,409 s), and gave
+their results of the sections above again (96.8 % of lines and of branches
+and 84 of 96 cover points, 7 proofs passed). ``make mutants`` was timed for
+the echo canceller's rows alone (930 s of processor time, 5 passed). The
+other mutant proofs are timed in section Mutants. Single top-level runs, timed again with their
 processor time (``tx_underrun``, ``seq_erle``, ``rx_decision_echo`` and
 ``ec_erle_long``, 6 runs), used 94 % of the wall-clock time that the stopped
 run gave them. The two back-to-back runs used 13.6 ms (``b2b_startup``) and
@@ -1600,19 +1603,18 @@ Step                       Processor time  Basis
                                            to 13.6 ms a frame
 ``test``, units            4 min           About 60 runs of 4 s
 ``coverage``               25 min          Measured, 1,497 s
-``formal``                 35 min          The proof times above, with two cores for the
-                                           spread proof's tasks
+``formal``                 24 min          Measured, 1,409 s
 ``mutants``                52 min          1,914 s for the six proofs, 458 s for the
                                            baseline runs and at most 720 s for the 24 runs
-Total                      228 to 262 min
+Total                      217 to 251 min
 ========================== =============== ===================================================
 
-On 8 cores this gives 29 to 33 minutes, plus the last runs that end alone.
-The longest runs (mz_nlms_divisor, the mutant proofs, the back-to-back
-runs) take 3 to 11 minutes and start first, so the run should end within
-about 35 minutes. On 2 cores it gives 114 to 131 minutes, at or above the
-2-hour limit of CI, so ``make ci`` is not yet safely inside that limit on a
-2-core machine (known issues). ``make ci`` with the steps side by side has
+On 8 cores this gives 27 to 31 minutes, plus the last runs that end alone.
+The longest single runs, mz_nlms_divisor (589 s to 1,085 s on a loaded
+machine), the mutant proofs and the back-to-back runs, start first, so the
+run should end within about 35 minutes. On 2 cores it gives 109 to 126
+minutes, close to or above the 2-hour limit of CI, so ``make ci`` is not yet
+safely inside that limit on a 2-core machine (known issues). ``make ci`` with the steps side by side has
 not been run whole yet.
 
 Release runs
