@@ -539,8 +539,8 @@ Proofs and mutants
   which is expected to bring it to about 30 to 35 minutes on 8 cores, but
   ``make ci`` has not been run whole in this form. The summed processor
   time of its runs is estimated at 217 to 251 minutes, so on a machine with
-  2 cores the run is expected to take 109 to 126 minutes, at or above the
-  2-hour limit of CI (verification document, section Continuous
+  2 cores the run is expected to take 109 to 126 minutes, close to or above
+  the 2-hour limit of CI (verification document, section Continuous
   integration). The top-level tests (62 minutes, half of it the random-start
   pass), the back-to-back tests (49 to 83 minutes, 9 of their 22 runs known
   failures) and the mutants (52 minutes) take most of it. Only a change of
@@ -557,7 +557,9 @@ Proofs and mutants
   by the decoder's checker only.
 - mz_tcs_pm_spread took 562 s of wall-clock time for its eight tasks, two at
   a time, and mz_rx_schedule 316 s since it takes the whole decision unit,
-  both on a loaded machine. mz_nlms_divisor took 589 s in the same run. On a
+  both on a loaded machine. mz_nlms_divisor took 589 s in the same run, and
+  1,085 s of its 1,800 s limit in a later ``make formal JOBS=2`` on a
+  machine loaded to a load average of about 35. On a
   busier machine these can reach the runner's time-out, which counts as a
   failure.
 - The proofs of mutants m013 and m017 take about 470 s of processor time
