@@ -11,7 +11,18 @@ Features not yet built
 =============================== ========================================================
 Item                            Reason and present behaviour
 =============================== ========================================================
-Layout (``make pnr``)           Not built. Only synthesis has been run.
+Gate-level top-level test       ``make gls`` runs only the reset check on the one-pair
+                                netlist. The top-level testbench is built for four
+                                pairs and reads internal nets of each pair, which a
+                                flat netlist does not have, so no top-level test runs
+                                on a netlist.
+Layout of the whole block       ``make pnr`` lays out the units of one pair, the
+                                control unit for one pair and the echo canceller at
+                                ``LANES`` 2. The echo canceller at ``LANES`` 16
+                                (about 110,000 cells), ``mz_pair`` and ``mz_top`` are
+                                not laid out. The flow stops at the final timing and
+                                routing reports, without metal fill, GDS, DRC of the
+                                PDK's rule deck or LVS.
 =============================== ========================================================
 
 Tests that fail
@@ -527,15 +538,20 @@ Top-level testbench
 
 Design
 
-- On a slave chip that has moved the reference away from ``REF_PAIR``, a
-  loss of the pair in use moves the reference back to ``REF_PAIR`` whenever
-  that pair is usable, even outside DATA and with ``REF_AUTO`` clear. The
-  interface specification names only the lowest-numbered pair in DATA.
-- A pair whose reset write completes in slot 47 can still be picked as the
-  new timing reference at that boundary.
-- An echo-window access is taken in the slot that equals its row, a compare
-  of the slot count in front of the access registers. It is left because
-  the row comes with the request.
+- A ``SHP_SWAP`` or ``PRE_LOAD`` request that is pending when a
+  ``PAIR_CMD.RESET`` write completes in slot 47 still acts at that frame
+  boundary, one cycle before the pair reset clears the bank state. The
+  interface specification says that the request is dropped. The end state
+  is the same, because the reset returns both banks to their reset values,
+  but the swap or load is visible for one cycle.
+- The chip has no lock flag for the timing loop, so the reference move
+  takes the candidate that has been usable longest (its loop has run
+  longest) as the pair that locked first.
+- A pair that misses the far end's marker (more than 16 of its 128 bits
+  wrong) stays in SWITCHOVER until ``SEQ_EXPORT_TIMEOUT`` and then enters
+  FAIL. There is one marker, and the failed pair needs a ``PAIR_CMD.RESET``
+  to leave FAIL. The far end, already in DATA, leaves it through its loss
+  detector once the failed pair is silent.
 - One echo canceller is about 110,000 cells per pair (``make synth``), so
   the layout must run at reduced ``LANES``. The carry-save rows account for
   about 24,000 of them. The feedback equalizer is about 20,000 cells per
@@ -543,6 +559,63 @@ Design
 - The 55 dB ERLE target is met with about 1.7 dB of margin
   (``ec_erle_medium``, pair 2, 56.71 dB, ``make test``), 1.0 to 2.9 dB below
   the generator's least-squares bound.
+
+Synthesis and layout
+
+- The worst path of ``make synth`` (-2.15 ns, 47 levels, the same path in
+  every pair) runs from the sequencer's configuration register in the
+  control unit into the phase register of the timing loop. It needs a
+  register at the pair's configuration input or inside the timing loop.
+  Next are the DC update of the front end (-2.07 ns), the reciprocal's gain
+  from the control unit (-2.56 ns), the slicer into the timing multiplier
+  (-2.17 ns) and the filtered-symbol multiplier (-1.84 ns). Thousands of
+  endpoints are still negative.
+- Synthesis builds an adder as a carry chain whenever its own estimate
+  calls the clock met, and none of its options selects the adder form. The
+  synthesis script lengthens register-to-register paths by 15 % in the
+  estimate instead (tools/README.rst, Adders).
+- Each block of ``make pnr`` gets the same input and output delays (3.0 ns
+  maximum, 0.3 ns minimum, -0.3 ns minimum for outputs), so a path between
+  two units is timed as two halves with an assumed budget. The worst path
+  of the transmitter in synthesis runs from ``coef_req_i`` through logic to
+  ``coef_rsp_o`` within the unit.
+- The equivalence proofs of ``make pnr`` run in the checker's replace mode,
+  in which registers can start in any state that serves the proof, so they
+  do not show that the reset behaviour is equal.
+- Hold slack at the fast corner is 0.16 to 0.19 ns on every block, below
+  the hold margin of 0.2 ns that the flow aims at, though positive.
+- The SRAM macro's pins lie mostly off the routing track grid (4 of 150 on
+  it, by the macro placer's warning). Routing still ended with no
+  violation.
+
+Link rates and the timing detector
+
+- By the rate rule of the test loop specification the short loop carries
+  5 bits (its bound, -48.1 dB, misses the 3 dB margin of 6 bits by
+  0.2 dB), the medium loop and the new reach loop 3 bits, and the long loop
+  none (``make loops``). Use case 1 asks for 128-PAM (6 bits) on the short
+  loop, above the rate that the rule gives it.
+- The floating-point chain does not carry 5 bits on the short loop: 16 of
+  32 ends miss it even at the reset segment lengths, and one end misses it
+  at its best fixed phase. The reach loop does not carry 3 bits in the
+  model even at its best fixed phase (-25.0 to -27.1 dB against a need of
+  -27.2 dB). These come from ``make b2b-model B2B_MODEL_PROGRAM=timing``
+  with seed 1 only.
+- No timing detector studied on the floating-point model (the present one,
+  the reference path, the tap balance with leakage and the slicer error
+  gradient) gives one lock point within 1 dB of the best fixed phase on
+  every loop (receiver specification, Detector study). The design keeps the
+  present detector.
+- With the shortened segments of the tests, the medium and reach loops
+  reach only -19 to -24 dB at any fixed phase, with or without NEXT, so the
+  training length is the limit there, not the timing loop.
+- Training misconverges from some starting phases with the phase held as
+  well (short loop from 5/8 of a symbol with shortened segments, medium
+  loop from 7/8 and held at 5/8 at the reset lengths). The cause is not
+  found.
+- No back-to-back test uses the reach loop yet.
+- The detector study covers seed 1 only and two pairs per chip, so NEXT
+  comes from one sibling pair.
 
 Proofs and mutants
 
