@@ -125,6 +125,16 @@ or a cover point is never hit (unless it is listed as known). `make ci` runs
 it beside `test`. The test set, the exclusions and the cover points are given
 in `doc/verification.rst`, section Coverage.
 
+`make pnr` takes each block through synthesis, placement and routing in the
+OpenROAD flow for IHP SG13G2 at the slow and fast corners, proves the routed
+netlist equal to the RTL and checks the reports (every net routed, no router
+violation, no negative setup or hold slack). The block is too large to lay
+out whole, so the blocks are the units of one pair, the control unit for one
+pair and the echo canceller at `LANES` 2, all from one configuration
+(`syn/config.mk`) and one SDC (`syn/mz_pnr.sdc`). `make gls` synthesizes the
+one-pair build and runs the netlist from unknown values through reset. Both
+need `PDK_ROOT` and `FLOW_HOME` and run outside `make ci`.
+
 The specification is in `doc/`: `interface.rst` (ports, registers,
 resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 `test_loops.rst`, `verification.rst`, `design_review.rst` and
@@ -147,6 +157,27 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Cells, area, SRAM macros (full design) | 1,177,833 cells, 21.60 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,855 cells, 2.79 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -2.15 ns (missed) | 0 ns or more | `make synth` |
+
+Layout of each block by `make pnr` at 96 MHz (target: every net routed, no
+router violation, setup and hold slack of 0 ns or more at both corners; each
+routed netlist is proved equal to its RTL):
+
+| Block | Cells | Area (um2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | Router violations |
+|---|---|---|---|---|---|
+| DAC FIFO | 961 | 15,794 | 1.23 / 2.90 | 0.23 / 0.19 | 0 |
+| ADC FIFO | 995 | 15,568 | 1.19 / 2.89 | 0.24 / 0.19 | 0 |
+| NLMS step control | 16,509 | 194,313 | 1.84 / 4.89 | 0.31 / 0.17 | 0 |
+| Transmitter | 33,005 | 482,469 | 0.67 / 2.70 | 0.37 / 0.19 | 0 |
+| Shaper | 29,511 | 442,411 | 0.83 / 2.77 | 0.30 / 0.19 | 0 |
+| Control unit, one pair | 30,942 | 426,193 | 1.64 / 3.16 | 0.31 / 0.18 | 0 |
+| Decision unit | 47,811 | 698,045 | 0.62 / 2.78 | 0.51 / 0.17 | 0 |
+| Echo canceller, `LANES` 2, 4 macros | 18,090 | 439,357 | 1.37 / 2.96 | 0.21 / 0.16 | 0 |
+| Receive unit | 46,877 | 593,933 | 1.35 / 2.97 | 0.32 / 0.18 | 0 |
+
+Each port has a maximum delay of 3.0 ns and a minimum of 0.3 ns (inputs)
+or -0.3 ns (outputs). `make gls` passes its reset check on the one-pair
+netlist (286,643 cells). The layout figures come from the design before the
+last timing changes in the RTL (see `doc/known_issues.rst`).
 
 ## Layout of the repository
 
