@@ -183,6 +183,10 @@ class mz_tb_rxd_ref;
   };
   longint unsigned first_frame;
 
+  // Slot of each pulse in its frame where the receiver specification names
+  // it, -1 where only the frame is checked
+  int due_slot[RXD_STREAMS] = '{-1, 40, -1, -1, 41, 45, 41, -1};
+
   // Phase word of each modelled frame, and the words seen before the model
   // call that decides them
   logic [PHASE_W-1:0] phase_of[longint unsigned];
@@ -296,16 +300,7 @@ class mz_tb_rxd_ref;
     item.extra = extra;
     item.frame = frame;
     expect_q[s].push_back(item);
-    if (observe_q[s].size() > RXD_BACKLOG_LIMIT) begin
-      tb_error($sformatf(
-               "pair %0d: %0d %s pulses ahead of the model (extra pulses)",
-               pair,
-               observe_q[s].size(),
-               stream_name[s]
-               ));
-      observe_q[s].delete();
-    end
-    match(s);
+    if (s == RXD_STREAM_BEAT) match(s);
   endfunction
 
   function void push_observed(mz_tb_rxd_stream_e s, longint value, longint extra,
@@ -316,29 +311,83 @@ class mz_tb_rxd_ref;
     item.frame = frame;
     item.slot  = slot;
     observe_q[s].push_back(item);
-    match(s);
+    if (s == RXD_STREAM_BEAT) match(s);
+    else if (due_slot[s] >= 0 && slot != due_slot[s]) begin
+      mismatches++;
+      tb_error($sformatf(
+               "pair %0d frame %0d: %s pulse in slot %0d, due in slot %0d",
+               pair,
+               frame,
+               stream_name[s],
+               slot,
+               due_slot[s]
+               ));
+    end
   endfunction
 
+  function void compare_item(mz_tb_rxd_stream_e s, mz_tb_rxd_item_t want, mz_tb_rxd_item_t seen);
+    compared[s]++;
+    if (seen.value != want.value || seen.extra != want.extra) begin
+      mismatches++;
+      tb_error($sformatf(
+               "pair %0d symbol %0d: %s 0x%0h/0x%0h, model 0x%0h/0x%0h (frame %0d slot %0d)",
+               pair,
+               want.frame,
+               stream_name[s],
+               seen.value,
+               seen.extra,
+               want.value,
+               want.extra,
+               seen.frame,
+               seen.slot
+               ));
+    end
+  endfunction
+
+  // Beats leave the FIFO at the sink's pace, so they are compared in order
   function void match(mz_tb_rxd_stream_e s);
     while (expect_q[s].size() != 0 && observe_q[s].size() != 0) begin
-      mz_tb_rxd_item_t want = expect_q[s].pop_front();
-      mz_tb_rxd_item_t seen = observe_q[s].pop_front();
-      compared[s]++;
-      if (seen.value != want.value || seen.extra != want.extra) begin
+      compare_item(s, expect_q[s].pop_front(), observe_q[s].pop_front());
+    end
+  endfunction
+
+  // Settle every pulse stream but the beats at the model call of a frame.
+  // Each pulse of symbol n comes in frame n before slot 47, so whatever is
+  // left over on either side now is a missing or an extra pulse.
+  function void settle(longint unsigned frame);
+    for (int s = 0; s < RXD_STREAMS; s++) begin
+      mz_tb_rxd_stream_e stream = mz_tb_rxd_stream_e'(s);
+      if (stream == RXD_STREAM_BEAT) continue;
+      while (expect_q[s].size() != 0 && observe_q[s].size() != 0) begin
+        compare_item(stream, expect_q[s].pop_front(), observe_q[s].pop_front());
+      end
+      for (int i = 0; i < observe_q[s].size(); i++) begin
         mismatches++;
         tb_error($sformatf(
-                 "pair %0d symbol %0d: %s 0x%0h/0x%0h, model 0x%0h/0x%0h (frame %0d slot %0d)",
+                 "pair %0d frame %0d slot %0d: %s pulse 0x%0h/0x%0h that the model does not give for symbol %0d",
                  pair,
-                 want.frame,
+                 observe_q[s][i].frame,
+                 observe_q[s][i].slot,
                  stream_name[s],
-                 seen.value,
-                 seen.extra,
-                 want.value,
-                 want.extra,
-                 seen.frame,
-                 seen.slot
+                 observe_q[s][i].value,
+                 observe_q[s][i].extra,
+                 frame
                  ));
       end
+      for (int i = 0; i < expect_q[s].size(); i++) begin
+        mismatches++;
+        tb_error($sformatf(
+                 "pair %0d frame %0d: no %s pulse, model 0x%0h/0x%0h for symbol %0d",
+                 pair,
+                 frame,
+                 stream_name[s],
+                 expect_q[s][i].value,
+                 expect_q[s][i].extra,
+                 expect_q[s][i].frame
+                 ));
+      end
+      observe_q[s].delete();
+      expect_q[s].delete();
     end
   endfunction
 
@@ -574,6 +623,8 @@ class mz_tb_rxd_ref;
                     ) >> 8) & 7 : 0, frame);
     end
 
+    settle(frame);
+
     // Beat entering the FIFO in slot 45 of this frame
     overrun_now = 0;
     if (mz_model_rxd_beat(pair, beat, bits) != 0) begin
@@ -754,7 +805,7 @@ class mz_tb_rxd_ref;
             overruns
             ));
     foreach (expect_q[s]) begin
-      if (expect_q[s].size() > RXD_BACKLOG_LIMIT) begin
+      if (s == RXD_STREAM_BEAT && expect_q[s].size() > RXD_BACKLOG_LIMIT) begin
         tb_error($sformatf(
                  "pair %0d: %0d %s values of the model never seen (missing pulses)",
                  pair,
