@@ -2193,6 +2193,11 @@ static void test_sequencer(void) {
   check("segment 5 length", frames, 3);
   check("DFE_EXPORT after the MSE check", next, ST_DFE_EXPORT);
   check("export entry event", events, MZ_MODEL_SEQ_EXPORT_ENTRY);
+  check("segment 6 in DFE_EXPORT", mz_model_seq_status(1) & 0xF, 6);
+  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      &next, &events);
+  check("DFE_EXPORT without the far end's frame", next, ST_DFE_EXPORT);
+  check("segment 6 while DFE_EXPORT waits", mz_model_seq_status(1) & 0xF, 6);
 
   /* Take the handshake and the switch-over, then lose the signal */
   mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 1, 0,

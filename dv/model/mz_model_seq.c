@@ -264,7 +264,7 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
         *events &= ~MZ_MODEL_SEQ_SWITCH_ENTRY;
         return seq_fail(s, 4);
       }
-      s->segment = 7;
+      s->segment = next == STATE_DFE_EXPORT ? 6 : 7;
       return next;
 
     case STATE_DATA:
