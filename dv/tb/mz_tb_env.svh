@@ -527,9 +527,10 @@ class mz_tb_env;
 
     if (events & SEQ_EVENT_FAIL) pr.irq_status[IRQ_FAIL] = 1;
     if (events & SEQ_EVENT_SIGNAL_LOST) pr.raise(IRQ_SIGNAL_LOST, CNT_SIGNAL_LOST);
-    if (events & (SEQ_EVENT_EXPORT_ENTRY | SEQ_EVENT_SWITCH_ENTRY)) begin
+    if (events & SEQ_EVENT_EXPORT_ENTRY) pr.load_export_bank();
+    if (events & SEQ_EVENT_SWITCH_ENTRY) begin
       tb_error($sformatf(
-               "testbench: pair %0d reached the export by the sequencer, which needs a far end", p
+               "testbench: pair %0d reached SWITCHOVER by the sequencer, which needs a far end", p
                ));
     end
     if (new_state != pr.state_act) begin

@@ -53,6 +53,7 @@ class mz_tb_pair_ref;
   int pre_stage[PRE_WORDS];
   int pre_act[PRE_WORDS];
   int export_bank[PRE_WORDS];
+  int export_loads;
 
   // Symbol formed in this frame
   bit data_next;
@@ -375,6 +376,16 @@ class mz_tb_pair_ref;
     reset_written = 1;
     reset_in_last_slot = slot == TB_SLOTS - 1;
     rxd.reset(frame + 2);
+  endfunction
+
+  // Export bank at the sequencer's move into DFE_EXPORT, from the feedback
+  // taps that the export bus shows in slot 46 of the frame that ends
+  function void load_export_bank();
+    foreach (export_bank[k]) begin
+      export_bank[k] = mz_model_rxd_export_tap(pair, k + 1);
+      mz_model_write_export(pair, k + 1, export_bank[k]);
+    end
+    export_loads++;
   endfunction
 
   // Event at the edge that ends this cycle. At that edge the flag wins over a write of one

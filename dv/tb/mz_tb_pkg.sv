@@ -27,5 +27,6 @@ package mz_tb_pkg;
   `include "mz_tb_tests_rxd_edges.svh"
   `include "mz_tb_tests_ref.svh"
   `include "mz_tb_tests_seq.svh"
+  `include "mz_tb_tests_fail.svh"
   `include "mz_tb_tests.svh"
 endpackage

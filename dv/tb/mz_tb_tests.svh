@@ -20,6 +20,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_seq_silence seq_silence;
   mz_tb_seq_slave_onset seq_slave_onset;
   mz_tb_seq_erle seq_erle;
+  mz_tb_seq_fail seq_fail;
   mz_tb_snap_reads snap_reads;
   mz_tb_coef_resets coef_resets;
   mz_tb_fifo_rate_offset fifo_rate_offset;
@@ -124,6 +125,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "seq_erle": begin
       seq_erle = new(env);
       return seq_erle;
+    end
+    "seq_fail": begin
+      seq_fail = new(env);
+      return seq_fail;
     end
     "snap_reads": begin
       snap_reads = new(env);

@@ -70,6 +70,12 @@ module mz_seq_cover
   c_data_silence :
   cover property (move_o && state_i == ST_DATA && move_state_o == ST_SILENCE);
 
+  // Ways out of FAIL: a pair reset or a manual state
+  c_fail_reset :
+  cover property (!in_reset_i && state_i == ST_FAIL ##1 in_reset_i);
+  c_fail_manual :
+  cover property (!in_reset_i && state_i == ST_FAIL ##1 !in_reset_i && state_i != ST_FAIL);
+
   // Both roles through the sequence
   c_slave_sequence :
   cover property (move_o && role_i == ROLE_SLAVE);
