@@ -2934,6 +2934,65 @@ static void test_rx_deframer(void) {
 }
 
 
+/* Marker sent with its line symbols flipped at the given marker positions.
+   A flip in the first 113 positions costs three marker bits through the
+   descrambler (n, n + 14 and n + 15 for a master far end), one in the last
+   13 positions costs only its own. Gives whether FAR_MARKER was set and
+   whether the receiver entered data mode. */
+static void marker_with_flips(const int *flips, int count, int *found,
+                              int *data) {
+  static int bank[64];
+  link l;
+  deframe_count c;
+  int n;
+  int k;
+
+  link_start(&l, MASTER);
+  for (k = 0; k < 64; k++) {
+    bank[k] = (int)(lcg_next() & 0xFFFF) - 32768;
+    mz_model_write_export(l.far, k + 1, bank[k]);
+  }
+  for (n = 0; n < 40; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
+  memset(&c, 0, sizeof(c));
+  c.marker_symbol = -1;
+  deframe_run(&l, ST_DFE_EXPORT, 1500, &c, bank);
+  *found = 0;
+  *data = 0;
+  for (n = 0; n < 3000; n++) {
+    int far_state = mz_model_tx_kind(l.far) == 4 ? ST_DATA : ST_SWITCHOVER;
+    symbol_out far = send(l.far, far_state, l.bits, 0, 1, 0, 0);
+    int d0 = SAMPLE_SCALE * far.x;
+    int pos = mz_model_marker_pos(l.far);
+
+    for (k = 0; k < count; k++)
+      if (pos == flips[k]) d0 = -d0;
+    send(l.near, l.near_state, l.bits, 0, 0, 0, 0);
+    l.near_state = ST_DFE_EXPORT;
+    l.rx = receive(l.near, ST_DFE_EXPORT, 0, d0, 1, 0, 0, 0);
+    l.d = decide(l.near, 0, 0, 0, l.bits);
+    if (mz_model_rxd_export_status(l.near) & 4) *found = 1;
+    if (l.d.rx_data) *data = 1;
+  }
+}
+
+static void test_rx_marker_errors(void) {
+  static const int sixteen[] = {0, 20, 40, 60, 80, 120};
+  static const int seventeen[] = {0, 20, 40, 60, 80, 120, 122};
+  int found;
+  int data;
+
+  group("marker with 16 and 17 bit errors");
+  marker_with_flips(sixteen, 0, &found, &data);
+  check("clean marker found", found, 1);
+  check("data mode after the clean marker", data, 1);
+  marker_with_flips(sixteen, 6, &found, &data);
+  check("marker with 16 bit errors found", found, 1);
+  check("data mode after 16 bit errors", data, 1);
+  marker_with_flips(seventeen, 7, &found, &data);
+  check("marker with 17 bit errors not found", found, 0);
+  check("no data mode after 17 bit errors", data, 0);
+}
+
 /* Fixed and floating-point chains on one synthetic loop: echo training,
    far-end training, duplex training, the export into the far precoder and
    DATA at 4 bits */
@@ -3189,6 +3248,7 @@ int main(void) {
   test_rx_updates();
   test_rx_dfe_converges();
   test_rx_deframer();
+  test_rx_marker_errors();
   test_rx_float();
   test_precoder_link();
   check("no call refused in the receiver checks", mz_model_error_count(),
