@@ -105,7 +105,9 @@ typedef struct {
 } seq_reg_t;
 
 localparam int unsigned SEQ_REGS = 20;
-const seq_reg_t SEQ_REG_LIST[SEQ_REGS] = '{
+const
+seq_reg_t
+SEQ_REG_LIST[SEQ_REGS] = '{
     '{'h02C, 32'h0000_0000, TAKE_BOUNDARY},
     '{'h030, 32'h0000_0000, TAKE_DIRECT},
     '{'h148, 32'h1000_0A0A, TAKE_COMMIT},
@@ -222,6 +224,8 @@ localparam int unsigned CMD_CLEAR_COUNTERS = 4;
 localparam int unsigned CMD_RESET = 5;
 localparam int unsigned CMD_SNAP_REQ = 6;
 localparam int unsigned CMD_SNAP_RELEASE = 7;
+localparam logic [31:0] PAIR_CMD_REQUESTS = 32'(1 << CMD_COMMIT | 1 << CMD_COMMIT_AT_INDEX |
+    1 << CMD_SHP_SWAP | 1 << CMD_PRE_LOAD | 1 << CMD_SNAP_REQ | 1 << CMD_SNAP_RELEASE);
 
 // IRQ_STATUS bits
 localparam int unsigned IRQ_ADC_OVER = 0;

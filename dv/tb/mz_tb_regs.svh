@@ -44,6 +44,7 @@ class mz_tb_regs;
   longint unsigned reads_checked;
   longint unsigned writes_checked;
   longint unsigned errors_expected;
+  longint unsigned commands_in_reset;
   longint unsigned unchecked;
 
   function new(mz_tb_pair_ref pairs[TB_PAIRS]);
@@ -87,9 +88,8 @@ class mz_tb_regs;
         value[CMD_PRE_LOAD] = pr.preload_pend;
         value[CMD_SNAP_REQ] = pr.snap_req_pend;
         value[CMD_SNAP_RELEASE] = pr.snap_rel_pend;
-        mask[CMD_RESET] = 0;
+        value[CMD_RESET] = pr.in_reset && frame < pr.reset_end_frame;
         if (frame >= pr.cai_rx_frame - 1 && frame <= pr.cai_rx_frame) mask[CMD_COMMIT_AT_INDEX] = 0;
-        if (pr.in_reset) mask[3:0] = '0;
       end
       REG_COMMIT_INDEX: value = pr.commit_index;
       REG_STATUS: begin
@@ -428,7 +428,8 @@ class mz_tb_regs;
     case (offset)
       REG_MODE: return wdata[7:4] > 4'(ST_FAIL);
       REG_RATE: return !(wdata[2:0] inside {[3 : 6]}) || !(wdata[10:8] inside {[3 : 6]});
-      REG_PAIR_CMD, REG_COMMIT_INDEX, REG_IRQ_STATUS, REG_IRQ_ENABLE: return 0;
+      REG_PAIR_CMD: return pairs[p].in_reset && (wdata & PAIR_CMD_REQUESTS) != 0;
+      REG_COMMIT_INDEX, REG_IRQ_STATUS, REG_IRQ_ENABLE: return 0;
       default: return 1;
     endcase
   endfunction
@@ -604,14 +605,16 @@ class mz_tb_regs;
 
   function void pair_command(int p, logic [31:0] data);
     mz_tb_pair_ref pr = pairs[p];
-    if (data[CMD_RESET]) begin
+    if (data[CMD_RESET] && !pr.in_reset) begin
       // Settle this pair's queued reads first, because the reset drops the records they need
       check_seq_reads(frame, p);
       pr.pair_reset(frame, slot);
       return;
     end
-    if (pr.in_reset && data[CMD_PRE_LOAD:CMD_COMMIT] != '0) begin
-      tb_error($sformatf("testbench: command 0x%02h to pair %0d in reset", data[7:0], p));
+    // In reset only RESET and CLEAR_COUNTERS pass, and they do nothing
+    if (pr.in_reset) begin
+      commands_in_reset++;
+      return;
     end
     if (data[CMD_COMMIT]) pr.commit_pend = 1;
     if (data[CMD_COMMIT_AT_INDEX]) begin

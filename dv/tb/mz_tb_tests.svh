@@ -21,6 +21,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_seq_slave_onset seq_slave_onset;
   mz_tb_seq_erle seq_erle;
   mz_tb_seq_fail seq_fail;
+  mz_tb_reset_commands reset_commands;
   mz_tb_snap_reads snap_reads;
   mz_tb_coef_resets coef_resets;
   mz_tb_fifo_rate_offset fifo_rate_offset;
@@ -129,6 +130,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "seq_fail": begin
       seq_fail = new(env);
       return seq_fail;
+    end
+    "reset_commands": begin
+      reset_commands = new(env);
+      return reset_commands;
     end
     "snap_reads": begin
       snap_reads = new(env);
