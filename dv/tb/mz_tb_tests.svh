@@ -22,6 +22,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_seq_erle seq_erle;
   mz_tb_seq_fail seq_fail;
   mz_tb_reset_commands reset_commands;
+  mz_tb_ref_move_order ref_move_order;
   mz_tb_snap_reads snap_reads;
   mz_tb_coef_resets coef_resets;
   mz_tb_fifo_rate_offset fifo_rate_offset;
@@ -134,6 +135,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "reset_commands": begin
       reset_commands = new(env);
       return reset_commands;
+    end
+    "ref_move_order": begin
+      ref_move_order = new(env);
+      return ref_move_order;
     end
     "snap_reads": begin
       snap_reads = new(env);

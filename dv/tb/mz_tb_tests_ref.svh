@@ -5,6 +5,9 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
   int others[$];
   longint unsigned samples_mark[TB_PAIRS];
 
+  // First frame of each pair's present run of usable states, -1 while not usable
+  longint usable_from[TB_PAIRS];
+
   // Keep these empty. Verilator takes no '{}' for a queue argument.
   longint unsigned no_edges[$];
   int no_pairs[$];
@@ -62,6 +65,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     mz_tb_apb_req req = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_RESET, 4'hF, 0);
     xfer_at_cycle(target, req);
     check(!req.err, $sformatf("PAIR_CMD.RESET of pair %0d failed", p));
+    usable_from[p] = -1;
     tb_info($sformatf("pair %0d reset written in %s", p, at(req.done_cycle)));
   endtask
 
@@ -79,7 +83,21 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     from_frame = env.frame_of(req.done_cycle) + 1;
     tb_info($sformatf(
             "pair %0d in state %0d from frame %0d", p, env.pairs[p].state_stage, from_frame));
+    if (!(env.pairs[p].state_stage inside {[ST_FAR_TRAIN : ST_DATA]})) usable_from[p] = -1;
+    else if (usable_from[p] < 0) usable_from[p] = longint'(from_frame);
   endtask
+
+  // The pair that a move takes: the one usable the longest, the lowest on a tie
+  function int longest_usable();
+    int best = -1;
+    foreach (others[i]) begin
+      int p = others[i];
+      if (usable_from[p] >= 0 && (best < 0 || usable_from[p] < usable_from[best] ||
+                                  (usable_from[p] == usable_from[best] && p < best)))
+        best = p;
+    end
+    return best;
+  endfunction
 
   // Several pairs to one state at the same boundary
   task commit_together(int list[$], int state, output longint unsigned from_frame);
@@ -167,9 +185,14 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     longint unsigned release_cycle;
     longint unsigned first;
     longint unsigned from_frame;
-    int target_pair = others[0];
+    int target_pair = longest_usable();
 
-    tb_info($sformatf("reset of reference pair %0d in slot %0d, REF_AUTO set", preferred, slot));
+    tb_info($sformatf(
+            "reset of reference pair %0d in slot %0d, REF_AUTO set, pair %0d to take",
+            preferred,
+            slot,
+            target_pair
+            ));
     mark_traffic();
     expect_edges("before the reset", no_edges, no_edges, no_pairs);
     target = start_of(env.frame + 2) + slot;
@@ -187,17 +210,17 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     expect_edges("reset", {loss_cycle, release_cycle}, {move_cycle}, {target_pair});
     check_traffic("through the reset", others, env.frame - first);
 
-    // Usable but not in DATA: the reference stays where it is
+    // Usable again in FAR_TRAIN: the reference returns at the end of its first frame there
     load_random(preferred);
     commit_state(preferred, ST_FAR_TRAIN, from_frame);
     frames_until(from_frame + urand_range(4, 10));
-    expect_edges("preferred pair in FAR_TRAIN", no_edges, no_edges, no_pairs);
-    status_at(env.cycle + 3, 0, target_pair, "preferred pair in FAR_TRAIN");
+    expect_edges("preferred pair in FAR_TRAIN", no_edges, {start_of(from_frame + 1)}, {preferred});
+    status_at(env.cycle + 3, 0, preferred, "preferred pair in FAR_TRAIN");
 
-    // Back in DATA: the reference returns
+    // On to DATA: nothing changes
     commit_state(preferred, ST_DATA, from_frame);
     frames_until(from_frame + 5);
-    expect_edges("preferred pair back in DATA", no_edges, {start_of(from_frame + 1)}, {preferred});
+    expect_edges("preferred pair back in DATA", no_edges, no_edges, no_pairs);
     status_at(env.cycle + 3, 0, preferred, "preferred pair back in DATA");
     frames(20);
   endtask
@@ -208,12 +231,20 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     longint unsigned fail_frame;
     longint unsigned first;
     int skipped = others[0];
-    int target_pair = others[1];
+    int target_pair;
     int moving[$];
 
-    tb_info($sformatf("reference pair %0d to FAIL, pair %0d in FAR_TRAIN", preferred, skipped));
+    // A pair that goes from DATA to FAR_TRAIN stays usable, so its loop
+    // keeps its age and it can still be taken
     commit_state(skipped, ST_FAR_TRAIN, from_frame);
     frames_until(from_frame + 3);
+    target_pair = longest_usable();
+    tb_info($sformatf(
+            "reference pair %0d to FAIL, pair %0d in FAR_TRAIN, pair %0d to take",
+            preferred,
+            skipped,
+            target_pair
+            ));
     mark_traffic();
     expect_edges("pair to FAR_TRAIN", no_edges, no_edges, no_pairs);
     first = env.frame;
@@ -227,8 +258,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     frames_until(fail_frame + 5);
     expect_edges("FAIL", {start_of(fail_frame), start_of(fail_frame + 2)}, {start_of(fail_frame + 1)
                  }, {target_pair});
-    moving = others;
-    void'(moving.pop_front());
+    foreach (others[i]) if (others[i] != skipped) moving.push_back(others[i]);
     check_traffic("through FAIL", moving, env.frame - first);
 
     commit_state(preferred, ST_DATA, from_frame);
@@ -271,8 +301,8 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     frames(10);
   endtask
 
-  // No other pair in DATA: hold stays high until one is
-  task hold_without_data();
+  // No other pair usable: hold stays high until one is
+  task hold_without_candidate();
     longint unsigned target;
     longint unsigned loss_cycle;
     longint unsigned from_frame;
@@ -281,35 +311,33 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     int joining[$];
     int target_pair;
 
-    tb_info("reset of the reference pair with no other pair in DATA");
+    tb_info("reset of the reference pair with no other pair usable");
     idle = others;
-    idle.shuffle();
-    commit_state(idle[0], ST_FAR_TRAIN, from_frame);
-    for (int i = 1; i < idle.size(); i++) commit_state(idle[i], ST_IDLE, from_frame);
+    foreach (idle[i]) commit_state(idle[i], ST_IDLE, from_frame);
     frames_until(from_frame + 3);
-    expect_edges("other pairs out of DATA", no_edges, no_edges, no_pairs);
+    expect_edges("other pairs in IDLE", no_edges, no_edges, no_pairs);
     target = start_of(env.frame + 2) + TB_SLOTS - 1;
     loss_cycle = target + 1;
     reset_at(preferred, target);
     frames_until(env.frame_of(loss_cycle) + urand_range(8, 20));
-    status_at(env.cycle + 3, 1, preferred, "no pair in DATA");
-    expect_edges("no pair in DATA", {loss_cycle}, no_edges, no_pairs);
+    status_at(env.cycle + 3, 1, preferred, "no pair usable");
+    expect_edges("no pair usable", {loss_cycle}, no_edges, no_pairs);
 
-    // One or two pairs reach DATA at one boundary, the lower one is taken
+    // One or two pairs become usable at one boundary, the lower one is taken
     idle.shuffle();
     joining.push_back(idle[0]);
     if (urand_range(0, 1) == 1) joining.push_back(idle[1]);
     target_pair = TB_PAIRS;
     foreach (joining[i]) if (joining[i] < target_pair) target_pair = joining[i];
-    commit_together(joining, ST_DATA, join_frame);
+    commit_together(joining, urand_range(0, 1) ? ST_DATA : ST_FAR_TRAIN, join_frame);
     status_at(start_of(join_frame) + urand_range(2, TB_SLOTS - 1), 1, preferred,
-              "first frame with a pair in DATA");
+              "first frame with a pair usable");
     status_at(start_of(join_frame + 1) + urand_range(2, TB_SLOTS - 1), 1, target_pair,
               "after the move");
     status_at(start_of(join_frame + 2) + urand_range(2, TB_SLOTS - 1), 0, target_pair,
               "after the release");
     frames_until(join_frame + 5);
-    expect_edges("pair in DATA again", {start_of(join_frame + 2)}, {start_of(join_frame + 1)}, {
+    expect_edges("pair usable again", {start_of(join_frame + 2)}, {start_of(join_frame + 1)}, {
                  target_pair});
 
     // Preferred pair and the rest back in DATA
@@ -365,6 +393,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     mz_tb_apb_req role_req;
 
     start();
+    foreach (usable_from[p]) usable_from[p] = -1;
     preferred = urand_range(0, TB_PAIRS - 1);
     for (int p = 0; p < TB_PAIRS; p++) if (p != preferred) others.push_back(p);
     tb_info($sformatf("preferred pair %0d", preferred));
@@ -397,7 +426,7 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     reset_and_return(TB_SLOTS - 1);
     fail_and_return();
     hold_without_auto();
-    hold_without_data();
+    hold_without_candidate();
     back_to_master();
 
     tb_info($sformatf(
@@ -413,5 +442,164 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
           env.timing.moves,
           env.timing.returns
           ));
+  endtask
+endclass
+
+// Reference moves by the age of the timing loops, with the new pair lost before the release
+class mz_tb_ref_move_order extends mz_tb_pll_ref_failover;
+  function new(mz_tb_env env);
+    super.new(env);
+    name   = "ref_move_order";
+    budget = 600000;
+  endfunction
+
+  // COMMIT whose access phase is the given cycle
+  task commit_at(int p, longint unsigned target);
+    mz_tb_apb_req req = make_req(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT, 4'hF, 0);
+    xfer_at_cycle(target, req);
+    check(!req.err, $sformatf("COMMIT of pair %0d failed", p));
+    if (!(env.pairs[p].state_stage inside {[ST_FAR_TRAIN : ST_DATA]})) usable_from[p] = -1;
+  endtask
+
+  // Bring a pair back into DATA and the preferred pair back into use
+  task restore(int p);
+    longint unsigned from_frame;
+    load_random(p);
+    commit_state(p, ST_DATA, from_frame);
+    frames_until(from_frame + 2);
+    expect_edges($sformatf("pair %0d back in DATA", p), no_edges, no_edges, no_pairs);
+    load_random(preferred);
+    commit_state(preferred, ST_FAR_TRAIN, from_frame);
+    frames_until(from_frame + 3);
+    expect_edges("preferred pair in FAR_TRAIN", no_edges, {start_of(from_frame + 1)}, {preferred});
+    commit_state(preferred, ST_DATA, from_frame);
+    frames_until(from_frame + 3);
+    expect_edges("preferred pair in DATA", no_edges, no_edges, no_pairs);
+  endtask
+
+  // The oldest other pair reset in slot 47 of the frame that ends with the move
+  task reset_oldest_in_last_slot();
+    longint unsigned frame = env.frame + 2;
+    longint unsigned loss_cycle = start_of(frame) + urand_range(1, 40);
+    int oldest = longest_usable();
+    int target_pair;
+
+    reset_at(preferred, loss_cycle - 1);
+    reset_at(oldest, start_of(frame) + TB_SLOTS - 1);
+    target_pair = longest_usable();
+    tb_info($sformatf(
+            "reference pair %0d reset in frame %0d, oldest pair %0d reset in slot 47, pair %0d to take",
+            preferred,
+            frame,
+            oldest,
+            target_pair
+            ));
+    status_at(start_of(frame + 1) + urand_range(2, TB_SLOTS - 1), 1, target_pair, "after the move");
+    status_at(start_of(frame + 2) + urand_range(2, TB_SLOTS - 1), 0, target_pair,
+              "after the release");
+    frames_until(frame + 4);
+    expect_edges("oldest pair reset in slot 47", {loss_cycle, start_of(frame + 2)}, {
+                 start_of(frame + 1)}, {target_pair});
+    restore(oldest);
+  endtask
+
+  // The new pair reset in the frame between the move and the release
+  task reset_before_release();
+    longint unsigned frame = env.frame + 2;
+    longint unsigned loss_cycle = start_of(frame) + urand_range(1, 40);
+    longint unsigned lost_cycle = start_of(frame + 1) + urand_range(4, TB_SLOTS - 2);
+    int first_pair = longest_usable();
+    int second_pair;
+
+    reset_at(preferred, loss_cycle - 1);
+    reset_at(first_pair, lost_cycle - 1);
+    second_pair = longest_usable();
+    tb_info($sformatf(
+            "reference pair %0d reset in frame %0d, new pair %0d reset before the release, pair %0d to take",
+            preferred,
+            frame,
+            first_pair,
+            second_pair
+            ));
+    status_at(start_of(frame + 2) + urand_range(2, TB_SLOTS - 1), 1, second_pair,
+              "after the second move");
+    status_at(start_of(frame + 3) + urand_range(2, TB_SLOTS - 1), 0, second_pair,
+              "after the release");
+    frames_until(frame + 5);
+    expect_edges("new pair reset before the release", {loss_cycle, start_of(frame + 3)}, {
+                 start_of(frame + 1), start_of(frame + 2)}, {first_pair, second_pair});
+    restore(first_pair);
+  endtask
+
+  // The new pair leaves its usable states at the release boundary
+  task leave_at_release();
+    longint unsigned frame = env.frame + 2;
+    longint unsigned loss_cycle = start_of(frame) + urand_range(1, 40);
+    int first_pair = longest_usable();
+    int second_pair;
+
+    set_mode(first_pair, ST_IDLE);
+    reset_at(preferred, loss_cycle - 1);
+    commit_at(first_pair, start_of(frame + 1) + urand_range(4, TB_SLOTS - 2));
+    second_pair = longest_usable();
+    tb_info($sformatf(
+            "reference pair %0d reset in frame %0d, new pair %0d to IDLE at the release, pair %0d to take",
+            preferred,
+            frame,
+            first_pair,
+            second_pair
+            ));
+    status_at(start_of(frame + 2) + urand_range(2, TB_SLOTS - 1), 1, first_pair,
+              "new pair lost at the release");
+    status_at(start_of(frame + 3) + urand_range(2, TB_SLOTS - 1), 1, second_pair,
+              "after the second move");
+    status_at(start_of(frame + 4) + urand_range(2, TB_SLOTS - 1), 0, second_pair,
+              "after the release");
+    frames_until(frame + 6);
+    expect_edges("new pair lost at the release", {loss_cycle, start_of(frame + 4)}, {
+                 start_of(frame + 1), start_of(frame + 3)}, {first_pair, second_pair});
+    restore(first_pair);
+  endtask
+
+  task body();
+    longint unsigned from_frame;
+    int order[$];
+
+    start();
+    foreach (usable_from[p]) usable_from[p] = -1;
+    preferred = urand_range(0, TB_PAIRS - 1);
+    for (int p = 0; p < TB_PAIRS; p++) if (p != preferred) others.push_back(p);
+    tb_info($sformatf("preferred pair %0d", preferred));
+
+    // Slave chip with REF_AUTO, the preferred pair in DATA first
+    for (int p = 0; p < TB_PAIRS; p++) load_random(p);
+    write_ok(REG_CHIP_CTRL, chip_ctrl(1, 1));
+    frames(3);
+    commit_state(preferred, ST_DATA, from_frame);
+    frames_until(from_frame + 2);
+
+    // One other pair usable first, the other two together later
+    order = others;
+    order.shuffle();
+    commit_state(order[0], urand_range(0, 1) ? ST_DATA : ST_FAR_TRAIN, from_frame);
+    frames_until(from_frame + urand_range(2, 6));
+    commit_together('{order[1], order[2]}, ST_DATA, from_frame);
+    frames_until(from_frame + 10);
+    env.timing.mark();
+
+    reset_oldest_in_last_slot();
+    reset_before_release();
+    leave_at_release();
+
+    tb_info($sformatf(
+            "timing reference: %0d slave cycles compared, %0d losses, %0d moves, %0d returns, %0d new pairs lost before the release",
+            env.timing.slave_cycles,
+            env.timing.losses,
+            env.timing.moves,
+            env.timing.returns,
+            env.timing.lost_before_release
+            ));
+    check(env.timing.lost_before_release == 2,
+          "the reference saw the new pair lost other than twice");
   endtask
 endclass

@@ -13,8 +13,10 @@ class mz_tb_timing_ref;
   longint unsigned loss_frame;
   longint unsigned release_frame;
   logic [1:0] preferred;
-  bit was_in_data[TB_PAIRS];
-  bit was_usable_preferred;
+  bit was_usable[TB_PAIRS];
+  longint unsigned usable_since[TB_PAIRS];
+  longint unsigned move_log[$];
+  longint unsigned lost_before_release;
 
   // ROLE and REF_PAIR as the outputs follow them
   bit role_seen;
@@ -58,6 +60,11 @@ class mz_tb_timing_ref;
     seen_hold = 1'b0;
     ref_bad = 0;
     hold_bad = 0;
+    foreach (was_usable[p]) begin
+      was_usable[p]   = 0;
+      usable_since[p] = 0;
+    end
+    move_log.delete();
     mark();
   endfunction
 
@@ -80,14 +87,18 @@ class mz_tb_timing_ref;
     return !pairs[p].in_reset && pairs[p].state_act inside {[ST_FAR_TRAIN : ST_DATA]};
   endfunction
 
-  function bit in_data(int p);
-    return !pairs[p].in_reset && pairs[p].state_act == ST_DATA;
+  // A candidate at this boundary was usable in slot 47 and still is. The
+  // one whose loop has run longest wins, the lowest number on a tie.
+  function bit candidate(int p);
+    return was_usable[p] && usable(p);
   endfunction
 
-  // Lowest pair in DATA in slot 47 of the frame that ended at this boundary
-  function int lowest_in_data();
-    for (int p = 0; p < TB_PAIRS; p++) if (was_in_data[p]) return p;
-    return -1;
+  function int longest_candidate();
+    int best = -1;
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      if (candidate(p) && (best < 0 || usable_since[p] < usable_since[best])) best = p;
+    end
+    return best;
   endfunction
 
   // One cycle, with the pair states in force in it
@@ -100,6 +111,7 @@ class mz_tb_timing_ref;
       slave  = 0;
       in_use = int'(ref_pair_seen);
       hold   = 0;
+      track_usable(frame);
       master_cycles++;
     end else begin
       if (!slave) start_slave(frame);
@@ -167,47 +179,48 @@ class mz_tb_timing_ref;
     lost = hold;
     releasing = 0;
     loss_frame = frame;
-    for (int p = 0; p < TB_PAIRS; p++) was_in_data[p] = in_data(p);
   endfunction
 
   function void step(longint unsigned frame, int slot);
     int target;
 
-    // Release one frame after a move, then move if hold was high in the frame that ended
     if (slot == 0) begin
-      if (releasing && frame == release_frame) begin
+      // Release at the boundary one frame after a move, if the new pair is still usable
+      if (releasing && frame == release_frame && usable(in_use)) begin
         hold = 0;
         releasing = 0;
       end
-      target = lowest_in_data();
-      if (lost && regs.ref_auto && frame > loss_frame) begin
+
+      // Move when the pair in use was not usable in slot 47
+      if (lost && !was_usable[in_use]) begin
+        target = candidate(int'(preferred)) ? int'(preferred) : -1;
+        if (target < 0 && regs.ref_auto) target = longest_candidate();
         if (target >= 0) begin
           in_use = target;
           lost = 0;
           releasing = 1;
           release_frame = frame + 1;
           moves++;
-        end else if (in_use != int'(preferred) && was_usable_preferred) begin
-          tb_error("testbench: REF_PAIR usable with no pair in DATA after a move, target open");
+          move_log.push_back(frame);
         end
+      end else if (!lost && in_use != int'(preferred) && usable(
+              in_use
+          ) && candidate(
+              int'(preferred)
+          )) begin
+        // Back to REF_PAIR, hold as it is
+        in_use = int'(preferred);
+        returns++;
       end
     end
 
-    // Back to the preferred pair at the boundary that ends its first DATA frame
-    if (slot == 0 && in_use != int'(preferred) && was_in_data[int'(preferred)]) begin
-      if (lost || releasing) begin
-        tb_error("testbench: preferred pair back in DATA while hold is high, outcome open");
-      end
-      in_use = int'(preferred);
-      returns++;
-    end
-
-    // Hold rises in the first cycle in which the pair in use is not usable
+    // Hold rises in the first cycle in which the pair in use is not usable,
+    // also before the release of a move
     if (!lost && !usable(in_use)) begin
-      if (releasing)
-        tb_error("testbench: new reference pair lost before the release, outcome open");
+      if (releasing) lost_before_release++;
       hold = 1;
       lost = 1;
+      releasing = 0;
       loss_frame = frame;
       losses++;
     end
@@ -217,8 +230,17 @@ class mz_tb_timing_ref;
       hold = 0;
       lost = 0;
     end
-    for (int p = 0; p < TB_PAIRS; p++) was_in_data[p] = in_data(p);
-    was_usable_preferred = usable(int'(preferred));
+    track_usable(frame);
+  endfunction
+
+  // Usable states at the end of this cycle, and the boundary at which each
+  // pair last became usable
+  function void track_usable(longint unsigned frame);
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      bit now_usable = usable(p);
+      if (now_usable && !was_usable[p]) usable_since[p] = frame;
+      was_usable[p] = now_usable;
+    end
   endfunction
 
   function void observe(longint unsigned now, logic [1:0] ref_port, logic hold_port);
