@@ -167,21 +167,15 @@ failing.
 ======================================== ==================================================
 Cover point                              Reason
 ======================================== ==================================================
-``seq_cover.c_duplex_train_dfe_export``, The export handshake and the moves around it are
-``seq_cover.c_dfe_export_switchover``,   reached only back to back (``b2b_startup``), and
-``seq_cover.c_switchover_data``,         the coverage set leaves out the back-to-back tests.
-``seq_cover.c_far_train_duplex_train``,  A single chip has no far end, and
-``seq_checker.c_export``,                ``seq_slave_onset`` stops in the slave's second
-``seq_checker.c_data``                   FAR_TRAIN.
-``seq_cover.c_duplex_train_fail``        No test fails the MSE check at the end of
-                                         DUPLEX_TRAIN.
-``seq_cover.c_dfe_export_fail``,         No test runs into the export timeout.
-``seq_cover.c_switchover_fail``
+``seq_cover.c_dfe_export_switchover``,   The export handshake and the moves around it are
+``seq_cover.c_switchover_data``,         reached only back to back (``b2b_startup``), and
+``seq_cover.c_far_train_duplex_train``,  the coverage set leaves out the back-to-back tests.
+``seq_checker.c_export``,                A single chip has no far end, and
+``seq_checker.c_data``                   ``seq_slave_onset`` stops in the slave's second
+                                         FAR_TRAIN.
 ``ctl_cover.c_irq_saturation``           No top-level test saturates the echo canceller.
                                          The unit testbench reaches both rails of the
                                          estimate (``ec_saturation``).
-``ctl_cover.c_commit_with_reset``        The specification leaves the outcome of a command
-                                         to a pair in reset open, so the tests avoid it.
 ``dac_fifo_cover.c_full``                No test holds the DAC strobes back long enough to
                                          fill the DAC FIFO.
 ======================================== ==================================================
@@ -458,9 +452,9 @@ Top-level testbench
 
 - With no far end, a single instance checks ``HOLD_FAR``, ``FAR_ACK``,
   ``FAR_MARKER``, ``ACK_SENT``, the export counters and the rate load only
-  at their reset values. The export entry, the MSE check, the export
-  timeout and the moves to SWITCHOVER and DATA are reached only back to
-  back.
+  at their reset values. The moves into SWITCHOVER and DATA by the
+  sequencer are reached only back to back, and a marker with more than 16
+  bit errors is checked only in the model's self-test.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter.
 - No APB read can complete in the cycle after a write, so the register

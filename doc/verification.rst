@@ -137,12 +137,24 @@ start. An indexed commit takes ``RATE.TX_BITS`` as it is when
 equals ``COMMIT_INDEX``. ``STATE_CHANGE`` is set at every boundary where a
 commit changes the state. Tests avoid the few stimuli whose outcome the
 specification leaves open (a write to the export bank in the frame where export
-starts or ends, a command to a pair in reset), and the reference reports such a
-stimulus as a testbench error. On a slave chip, tests also avoid a change of
-``REF_PAIR``, a return of ``REF_PAIR`` to DATA while hold is high, a loss of
-the new reference pair before hold is released, and a moved reference lost
-while ``REF_PAIR`` is usable but no pair is in DATA, where the specification
-does not name the target.
+starts or ends), and the reference reports such a stimulus as a testbench
+error. On a slave chip, tests also avoid a change of ``REF_PAIR``, whose
+timing is not specified.
+
+At the sequencer's move into DFE_EXPORT the reference loads the export bank
+with the model's rounded feedback taps after the decision call of the frame
+that ends, which are the values the export bus shows in slot 46 of that
+frame. The reference does not follow the receiver's staging writes into its
+precoder reference, so a move into SWITCHOVER by the sequencer is reported
+as a testbench error. Tests enter SWITCHOVER through ``MODE.MANUAL`` and can
+then hand the pair to the sequencer.
+
+The timing reference keeps, for every pair, the boundary at which it last
+became usable, and decides each move and return from the candidates of the
+boundary as the interface specification gives them. A pair whose reset
+completes in slot 47, or that enters FAIL or leaves its usable states at the
+boundary, is therefore never taken, and a new pair lost before the release
+leads to a second move.
 
 Receive side
 ------------
@@ -266,6 +278,15 @@ Signal                     Type             Compared with the model
 ``rx_payload_*``           ports            every beat leaving with its bit count, in
                                             order, and valid in slots 0 to 44
 ========================== ================ ===============================================
+
+Every pulse of symbol n comes in frame n before the decision call, so the
+scoreboard settles each pulse stream at that call. The pulses seen in the
+frame are paired in order with the values the model gives for symbol n, and
+a pulse left over on either side fails the test at once, in every test. The
+slot is checked where the receiver specification names it: 40 for y(n),
+a(n) and e(n), 41 for staging writes and export events and 45 for the
+growth. Only the payload beats, which leave at the sink's pace, are compared
+in order across frames.
 
 The receive FIFO is followed with the model's beats. A beat enters at the
 edge that ends slot 45, and it is dropped as an overrun if the FIFO is full
@@ -436,18 +457,31 @@ Test                         What it checks                                     
                              ``EXPORT_STATUS`` read every 40 frames against the model.
                              Fails on any export event that the model did not give.
 ``pll_ref_failover``         Change to a slave chip with every pair in IDLE, where hold Reference selection on a slave chip,
-                             rises in slot 1, then every pair in manual DATA. The
-                             ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
-                             47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair
-                             FAR_TRAIN, reset with ``REF_AUTO`` clear, and reset with
-                             no other pair in DATA until one or two pairs enter DATA
-                             at one boundary. Each time it comes back through
-                             FAR_TRAIN (no return) to DATA (return). Both outputs
-                             compared in every cycle, ``CHIP_STATUS`` read in each
-                             interval, every change of the outputs listed, and the
-                             other pairs' DAC samples counted. Then every pair to
-                             IDLE, back to master (hold falls in slot 1) and a new
-                             ``REF_PAIR`` on the master.
+                             rises in slot 1, then every pair in manual DATA. The       ``REF_AUTO``, ``CHIP_STATUS``, pair
+                             ``REF_PAIR`` pair is reset in a random slot and in slot 47 reset and FAIL of the reference pair,
+                             and returns at the end of its first FAR_TRAIN frame, is    returns
+                             sent to FAIL while another pair has gone from DATA to
+                             FAR_TRAIN, is reset with ``REF_AUTO`` clear, and is reset
+                             with no other pair usable until one or two pairs become
+                             usable at one boundary. The pair taken is the one usable
+                             longest, the lowest on a tie. Both outputs compared in
+                             every cycle, ``CHIP_STATUS`` read in each interval, every
+                             change of the outputs listed, and the other pairs' DAC
+                             samples counted. Then every pair to IDLE, back to master
+                             (hold falls in slot 1) and a new ``REF_PAIR`` on the
+                             master.
+``ref_move_order``           Slave chip with ``REF_AUTO``, the ``REF_PAIR`` pair in     Reference move by the age of the timing
+                             DATA, one other pair usable first and two more at one      loops, the slot-47 reset, a new pair
+                             later boundary. The ``REF_PAIR`` pair is reset, and in the lost before the release
+                             same frame the oldest other pair is reset in slot 47, so
+                             the lower of the two younger ones is taken. Then the new
+                             pair is reset in the frame between the move and the
+                             release, which gives a second move, and the new pair is
+                             committed to IDLE at the release boundary, which gives a
+                             second move one frame later. Each edge of both outputs at
+                             its cycle, ``CHIP_STATUS`` in every interval, and the
+                             return of ``REF_PAIR`` at the end of its first FAR_TRAIN
+                             frame.
 ``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
                              read-only writes and the staged and active copies of every staging, reset values, pair reset
                              sequencer, receiver and monitor register. The FFE
@@ -475,6 +509,31 @@ Test                         What it checks                                     
                              passes ``SEQ_ERLE_MIN`` 10 into DUPLEX_TRAIN, pair 1
                              fails 1,000,000 with cause 2. Monitors read in every
                              frame.
+``seq_fail``                 Four pairs of a master chip on quiet channels, each handed MSE and ERLE checks, export timeout in
+                             from a manual state to the sequencer with short segments.  DFE_EXPORT and SWITCHOVER, FAIL causes 2
+                             Pair 0 fails the MSE check at the end of DUPLEX_TRAIN      to 4, ``IRQ_STATUS.FAIL``, ``irq_o``,
+                             (cause 3), pair 1 passes it, enters DFE_EXPORT with the    the ways out of FAIL
+                             export bank loaded from its feedback taps and fails at the
+                             export timeout (cause 4), pair 2 fails at the export
+                             timeout in SWITCHOVER, and pair 3 fails the ERLE check
+                             (cause 2). Each move is due in the frame that the segment
+                             or export count gives. ``IRQ_STATUS.FAIL`` read in slot 44
+                             before and slot 0 of the first FAIL frame, ``irq_o`` low
+                             in slot 0 and high in slot 1, ``IRQ_SUMMARY`` in slot 4,
+                             state and cause 40 frames later. Pairs 0 and 2 leave FAIL
+                             by a pair reset, which clears the cause, pairs 1 and 3 by
+                             a manual state, which keeps it.
+``reset_commands``           Pairs 1 to 3 reset in turn while pair 0 carries DATA. In   Commands to a pair in reset, pending
+                             each reset every request of ``PAIR_CMD`` is written alone  requests and a pair reset, the ``RESET``
+                             and completes with PSLVERR, ``RESET`` with ``COMMIT`` too, flag
+                             and ``RESET``, ``CLEAR_COUNTERS`` and both complete
+                             without it. ``PAIR_CMD`` read after each write,
+                             ``STATUS.IN_RESET`` in slot 45 of the last reset frame and
+                             slot 1 after it, and the staged ``MODE`` never committed.
+                             Then all requests pending when ``RESET`` is written,
+                             ``RESET`` with ``COMMIT`` and ``PRE_LOAD`` to a running
+                             pair, and ``RESET`` in slot 47, after which the ``RESET``
+                             flag reads zero.
 ``snap_reads``               ``SNAP_REQ`` written in every slot with a read of the      Snapshots, reads waiting for the hold,
                              echo, FFE or DFE window right after it, on an updating     requests that meet, snapshot and pair
                              pair. FFE and DFE reads must complete in slot 0 of the     reset
@@ -527,8 +586,11 @@ Large first postcursor                  Feedback tap b_1 converges to the channe
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
-                                        feedback coefficients, the MSE check, the export timeout
+Export handshake by the sequencer       The moves into SWITCHOVER and DATA by the sequencer on a
+                                        single chip, with the testbench sending the far end's
+                                        export frames and marker at the ADC. A marker with more
+                                        than 16 bit errors is checked in the model's self-test
+                                        only until then.
 ======================================= ===========================================================
 
 Measured ERLE
@@ -1384,23 +1446,25 @@ Point                                     What it is                            
 ``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``tx_training_export``
 ``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``tx_training_export``
 ``seq_cover.c_state_data``                A pair in DATA                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 15 more
-``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_silence``
+``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_fail``, ``seq_silence``
 ``seq_cover.c_idle_silence``              The sequencer moves from IDLE to SILENCE                            ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
 ``seq_cover.c_silence_echo_train``        The sequencer moves from SILENCE to ECHO_TRAIN                      ``seq_erle``, ``seq_silence``
 ``seq_cover.c_silence_far_train``         The sequencer moves from SILENCE to FAR_TRAIN                       ``los_ref_move``, ``seq_slave_onset``
 ``seq_cover.c_silence_fail``              The sequencer moves from SILENCE to FAIL                            ``seq_silence``
 ``seq_cover.c_echo_train_far_train``      The sequencer moves from ECHO_TRAIN to FAR_TRAIN                    ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
 ``seq_cover.c_echo_train_duplex_train``   The sequencer moves from ECHO_TRAIN to DUPLEX_TRAIN                 ``seq_erle``
-``seq_cover.c_echo_train_fail``           The sequencer moves from ECHO_TRAIN to FAIL                         ``seq_erle``
+``seq_cover.c_echo_train_fail``           The sequencer moves from ECHO_TRAIN to FAIL                         ``seq_erle``, ``seq_fail``
 ``seq_cover.c_far_train_echo_train``      The sequencer moves from FAR_TRAIN to ECHO_TRAIN                    ``seq_erle``, ``seq_slave_onset``
 ``seq_cover.c_far_train_duplex_train``    The sequencer moves from FAR_TRAIN to DUPLEX_TRAIN                  Not reached (known issue)
-``seq_cover.c_duplex_train_dfe_export``   The sequencer moves from DUPLEX_TRAIN to DFE_EXPORT                 Not reached (known issue)
-``seq_cover.c_duplex_train_fail``         The sequencer moves from DUPLEX_TRAIN to FAIL                       Not reached (known issue)
+``seq_cover.c_duplex_train_dfe_export``   The sequencer moves from DUPLEX_TRAIN to DFE_EXPORT                 ``seq_fail``
+``seq_cover.c_duplex_train_fail``         The sequencer moves from DUPLEX_TRAIN to FAIL                       ``seq_fail``
 ``seq_cover.c_dfe_export_switchover``     The sequencer moves from DFE_EXPORT to SWITCHOVER                   Not reached (known issue)
-``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         Not reached (known issue)
+``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         ``seq_fail``
 ``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         Not reached (known issue)
-``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         Not reached (known issue)
+``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         ``seq_fail``
 ``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
+``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``
+``seq_cover.c_fail_manual`` A pair leaves FAIL through a manual state                           ``seq_fail``
 ``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
 ``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
 ``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 12 more
@@ -1415,13 +1479,13 @@ Point                                     What it is                            
 ``ctl_cover.c_irq_dac_under``             ``IRQ_STATUS.DAC_UNDER`` raised                                     ``dac_underflow_align``, ``fifo_rate_offset``
 ``ctl_cover.c_irq_tx_underrun``           ``IRQ_STATUS.TX_UNDERRUN`` raised                                   ``tx_underrun``
 ``ctl_cover.c_irq_rx_overrun``            ``IRQ_STATUS.RX_OVERRUN`` raised                                    ``rx_payload_backpressure``
-``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_silence``
+``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_fail``, ``seq_silence``
 ``ctl_cover.c_irq_signal_lost``           ``IRQ_STATUS.SIGNAL_LOST`` raised                                   ``los_ref_move``
 ``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
 ``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    Not reached (known issue)
 ``ctl_cover.c_irq_out``                   ``irq_o`` asserted                                                  ``adc_fifo_errors``, ``dac_underflow_align``, ``fifo_rate_offset`` and 5 more
 ``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``reset_mid_traffic``
-``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               Not reached (known issue)
+``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               ``reset_commands``
 ``ctl_cover.c_commit_at_index``           ``COMMIT_AT_INDEX`` written in DATA                                 ``apb_regs``, ``rx_commit_index``
 ``ctl_cover.c_register_error``            A register access completes with PSLVERR                            ``apb_regs``, ``seq_regs``
 ``ctl_cover.c_access_in_reset``           A coefficient access refused in a pair reset                        ``coef_resets``, ``ec_window``, ``reset_mid_traffic``
@@ -1459,3 +1523,9 @@ Point                                     What it is                            
 
 The older cover points of the checkers (``apb_checker``, ``ctl_checker`` and
 ``seq_checker``) are counted in the same way and listed in the report.
+
+The rows that name ``seq_fail`` and ``reset_commands`` give the points that
+these tests drive, as their logs and the compared states show.
+``make coverage`` has not been run since they were added, so the figures
+above are those of the earlier set of 96 points, without
+``seq_cover.c_fail_reset`` and ``seq_cover.c_fail_manual``.
