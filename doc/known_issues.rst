@@ -433,13 +433,12 @@ Coverage
 - The coverage set leaves out the back-to-back tests, whose runs take
   minutes each. The back-to-back testbench builds in Verilator but has not
   been run there.
-- ``tx_training_export`` with seed 1 fails in Verilator, whose random
-  sequence differs from the simulator's. Its pairs leave DATA one frame
-  apart on a slave chip, so the new reference pair is lost before the
-  release, which the specification leaves open, and the testbench stops
-  with an error. Nothing in the test keeps it from drawing this stimulus,
-  so another seed can draw it in the simulator too. The coverage set runs
-  seeds 2 and 5.
+- ``tx_training_export`` with seed 1 failed in Verilator, whose random
+  sequence differs from the simulator's, because it drew a new reference
+  pair lost before the release, which the specification left open. The
+  specification now names the outcome, and the run passes in Verilator with
+  the merged control unit, as do seeds 2 and 5 and ``ref_move_order``, which
+  draws the case on purpose. The coverage set still runs seeds 2 and 5 only.
 - Verilator merges the points of module instances that have the same
   parameters, so a cover point or line of a per-pair module is hit when any
   pair hits it. The FIFO cover module takes a name parameter to keep the

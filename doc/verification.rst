@@ -1380,8 +1380,8 @@ Top level         The first seed of every other test, and                   ``ec
                                                                             ``ec_erle_short_clipping`` and
                                                                             ``tx_long_jitter`` run the same logic for
                                                                             30,000 to 40,000 symbols.
-                                                                            ``tx_training_export`` with seed 1 fails in
-                                                                            Verilator (see the known issues).
+                                                                            ``tx_training_export`` with seed 1 repeats
+                                                                            seeds 2 and 5.
 Echo canceller    The first seed of every test but ``ec_random_lanes4``     ``ec_random_lanes4`` needs a second build at
                                                                             ``LANES`` 4
 Viterbi decoder   The first seed of every test
