@@ -1524,8 +1524,9 @@ Point                                     What it is                            
 The older cover points of the checkers (``apb_checker``, ``ctl_checker`` and
 ``seq_checker``) are counted in the same way and listed in the report.
 
-The rows that name ``seq_fail`` and ``reset_commands`` give the points that
-these tests drive, as their logs and the compared states show.
-``make coverage`` has not been run since they were added, so the figures
-above are those of the earlier set of 96 points, without
-``seq_cover.c_fail_reset`` and ``seq_cover.c_fail_manual``.
+The rows that name ``seq_fail`` and ``reset_commands`` were taken from the
+coverage data of one Verilator run of each test with seed 1, made with the
+image that ``dv/mz_coverage.sh`` builds. ``make coverage`` has not been run
+since these tests were added, so the figures above are those of the earlier
+set of 96 points, without ``seq_cover.c_fail_reset`` and
+``seq_cover.c_fail_manual``.
