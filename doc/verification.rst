@@ -1390,11 +1390,11 @@ Back to back      None                                                      Each
                                                                             not reached.
 ================= ========================================================= ===========================================
 
-The figures below were measured by ``make coverage JOBS=2`` on a shared
+The figures below were measured by ``make coverage JOBS=3`` on a shared
 machine that other jobs loaded, so each step takes longer than it will in
 CI. The whole target took about 14 minutes. Building Verilator's top-level
 image is the largest step, and the longest runs are ``rx_decision_echo``
-(180 s) and ``tx_pam_all`` (144 s). The target was not timed with
+(196 s) and ``tx_pam_all`` (153 s). The target was not timed with
 ``JOBS=8`` on an idle machine. There the runs should take little more than
 the longest run, and the build a few minutes, so coverage is expected to add
 about 5 to 10 minutes to the 28 minutes of ``make ci``.
@@ -1402,9 +1402,9 @@ about 5 to 10 minutes to the 28 minutes of ``make ci``.
 ================= ============== ========================== ===============
 Testbench         Build          Runs                       Run time
 ================= ============== ========================== ===============
-Top level         282 s          27, all passed             470 s
-Echo canceller    36 s           4, all passed              5 s
-Viterbi decoder   27 s           5, all passed              5 s
+Top level         177 s          30, all passed             403 s
+Echo canceller    24 s           4, all passed              4 s
+Viterbi decoder   39 s           5, all passed              10 s
 ================= ============== ========================== ===============
 
 Results
@@ -1413,14 +1413,14 @@ Results
 ====================== ===================================== ======== =================
 Figure                 Result                                Target   Measured by
 ====================== ===================================== ======== =================
-Lines of the RTL       96.8 % (1,153 of 1,191)               90 %     ``make coverage``
-Branches of the RTL    96.8 % (1,003 of 1,036)               90 %     ``make coverage``
-Cover points           84 of 96 hit, 12 listed as not        all hit  ``make coverage``
+Lines of the RTL       97.1 % (1,169 of 1,204)               90 %     ``make coverage``
+Branches of the RTL    97.1 % (1,018 of 1,048)               90 %     ``make coverage``
+Cover points           91 of 98 hit, 7 listed as not         all hit  ``make coverage``
                        reached
 ====================== ===================================== ======== =================
 
 Counted per instance, as ``verilator_coverage`` counts, the figures are
-97.1 % of lines and 96.4 % of branches. The exclusions remove 14 points.
+97.3 % of lines and 96.7 % of branches. The exclusions remove 14 points.
 The missed lines and branches lie mostly in the export receiver and the
 sequencer's export states, which need a far end, and in the saturation arms
 of the receiver, the equalizers and the timing loop. The report lists each
@@ -1443,8 +1443,8 @@ Point                                     What it is                            
 ``seq_cover.c_state_echo_train``          A pair in ECHO_TRAIN                                                ``ec_counters``, ``ec_window``, ``rx_decision_echo`` and 6 more
 ``seq_cover.c_state_far_train``           A pair in FAR_TRAIN                                                 ``los_ref_move``, ``pll_ref_failover``, ``rx_snapshot_loops`` and 3 more
 ``seq_cover.c_state_duplex_train``        A pair in DUPLEX_TRAIN                                              ``rx_commit_index``, ``rx_decision_echo``, ``rx_snapshot_loops`` and 1 more
-``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``tx_training_export``
-``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``tx_training_export``
+``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``seq_fail``, ``tx_training_export``
+``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``seq_fail``, ``tx_training_export``
 ``seq_cover.c_state_data``                A pair in DATA                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 15 more
 ``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_fail``, ``seq_silence``
 ``seq_cover.c_idle_silence``              The sequencer moves from IDLE to SILENCE                            ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
@@ -1463,8 +1463,8 @@ Point                                     What it is                            
 ``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         Not reached (known issue)
 ``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         ``seq_fail``
 ``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
-``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``
-``seq_cover.c_fail_manual`` A pair leaves FAIL through a manual state                           ``seq_fail``
+``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``, ``seq_silence``
+``seq_cover.c_fail_manual`` A pair leaves FAIL through a manual state                           ``seq_fail````pll_ref_failover``, ``seq_fail``
 ``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
 ``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
 ``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 12 more
@@ -1484,7 +1484,7 @@ Point                                     What it is                            
 ``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
 ``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    Not reached (known issue)
 ``ctl_cover.c_irq_out``                   ``irq_o`` asserted                                                  ``adc_fifo_errors``, ``dac_underflow_align``, ``fifo_rate_offset`` and 5 more
-``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``reset_mid_traffic``
+``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``ref_move_order`` and 3 more
 ``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               ``reset_commands``
 ``ctl_cover.c_commit_at_index``           ``COMMIT_AT_INDEX`` written in DATA                                 ``apb_regs``, ``rx_commit_index``
 ``ctl_cover.c_register_error``            A register access completes with PSLVERR                            ``apb_regs``, ``seq_regs``
@@ -1524,9 +1524,3 @@ Point                                     What it is                            
 The older cover points of the checkers (``apb_checker``, ``ctl_checker`` and
 ``seq_checker``) are counted in the same way and listed in the report.
 
-The rows that name ``seq_fail`` and ``reset_commands`` were taken from the
-coverage data of one Verilator run of each test with seed 1, made with the
-image that ``dv/mz_coverage.sh`` builds. ``make coverage`` has not been run
-since these tests were added, so the figures above are those of the earlier
-set of 96 points, without ``seq_cover.c_fail_reset`` and
-``seq_cover.c_fail_manual``.
