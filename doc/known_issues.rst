@@ -152,8 +152,8 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           -27.7 to -35.0 dB, where the code
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
-Every cover point hit           84 of 96, the rest listed ``make coverage`` (96.8 % of
-                                under Cover points not    lines and 96.8 % of branches, both
+Every cover point hit           91 of 98, the rest listed ``make coverage`` (97.1 % of
+                                under Cover points not    lines and 97.1 % of branches, both
                                 reached                   above their 90 % target)
 =============================== ========================= ===================================
 

@@ -138,7 +138,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 193 passed, 0 failed, 9 runs of 9 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 96.8 % line, 96.8 % branch, 84 of 96 cover points (12 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 97.1 % line, 97.1 % branch, 91 of 98 cover points (7 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
 | Cells, area, SRAM macros (full design) | 1,158,110 cells, 21.53 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 111,611 cells, 2.83 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -2.12 ns (missed) | 0 ns or more | `make synth` |
