@@ -179,8 +179,8 @@ hour                            steps side by side        cores, and 109 to 126 
                                                           2 cores, from the summed processor
                                                           time of the runs. See Proofs and
                                                           mutants below.
-Every cover point hit           86 of 96, the rest listed ``make coverage`` (97.3 % of
-                                under Cover points not    lines and 96.8 % of branches, both
+Every cover point hit           91 of 98, the rest listed ``make coverage`` (97.1 % of
+                                under Cover points not    lines and 97.1 % of branches, both
                                 reached                   above their 90 % target)
 =============================== ========================= ===================================
 
@@ -194,18 +194,12 @@ failing.
 ======================================== ==================================================
 Cover point                              Reason
 ======================================== ==================================================
-``seq_cover.c_duplex_train_dfe_export``, The export handshake and the moves around it are
-``seq_cover.c_dfe_export_switchover``,   reached only back to back (``b2b_startup``), and
-``seq_cover.c_switchover_data``,         the coverage set leaves out the back-to-back tests.
-``seq_cover.c_far_train_duplex_train``,  A single chip has no far end, and
-``seq_checker.c_export``,                ``seq_slave_onset`` stops in the slave's second
-``seq_checker.c_data``                   FAR_TRAIN.
-``seq_cover.c_duplex_train_fail``        No test fails the MSE check at the end of
-                                         DUPLEX_TRAIN.
-``seq_cover.c_dfe_export_fail``,         No test runs into the export timeout.
-``seq_cover.c_switchover_fail``
-``ctl_cover.c_commit_with_reset``        The specification leaves the outcome of a command
-                                         to a pair in reset open, so the tests avoid it.
+``seq_cover.c_dfe_export_switchover``,   The export handshake and the moves around it are
+``seq_cover.c_switchover_data``,         reached only back to back (``b2b_startup``), and
+``seq_cover.c_far_train_duplex_train``,  the coverage set leaves out the back-to-back tests.
+``seq_checker.c_export``,                A single chip has no far end, and
+``seq_checker.c_data``                   ``seq_slave_onset`` stops in the slave's second
+                                         FAR_TRAIN.
 ======================================== ==================================================
 
 Weaknesses found
@@ -477,13 +471,12 @@ Coverage
 - The coverage set leaves out the back-to-back tests, whose runs take
   minutes each. The back-to-back testbench builds in Verilator but has not
   been run there.
-- ``tx_training_export`` with seed 1 fails in Verilator, whose random
-  sequence differs from the simulator's. Its pairs leave DATA one frame
-  apart on a slave chip, so the new reference pair is lost before the
-  release, which the specification leaves open, and the testbench stops
-  with an error. Nothing in the test keeps it from drawing this stimulus,
-  so another seed can draw it in the simulator too. The coverage set runs
-  seeds 2 and 5.
+- ``tx_training_export`` with seed 1 failed in Verilator, whose random
+  sequence differs from the simulator's, because it drew a new reference
+  pair lost before the release, which the specification left open. The
+  specification now names the outcome, and the run passes in Verilator with
+  the merged control unit, as do seeds 2 and 5 and ``ref_move_order``, which
+  draws the case on purpose. The coverage set still runs seeds 2 and 5 only.
 - Verilator merges the points of module instances that have the same
   parameters, so a cover point or line of a per-pair module is hit when any
   pair hits it. The FIFO cover module takes a name parameter to keep the
@@ -496,9 +489,9 @@ Top-level testbench
 
 - With no far end, a single instance checks ``HOLD_FAR``, ``FAR_ACK``,
   ``FAR_MARKER``, ``ACK_SENT``, the export counters and the rate load only
-  at their reset values. The export entry, the MSE check, the export
-  timeout and the moves to SWITCHOVER and DATA are reached only back to
-  back.
+  at their reset values. The moves into SWITCHOVER and DATA by the
+  sequencer are reached only back to back, and a marker with more than 16
+  bit errors is checked only in the model's self-test.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter.
 - No APB read can complete in the cycle after a write, so the register

@@ -137,12 +137,24 @@ start. An indexed commit takes ``RATE.TX_BITS`` as it is when
 equals ``COMMIT_INDEX``. ``STATE_CHANGE`` is set at every boundary where a
 commit changes the state. Tests avoid the few stimuli whose outcome the
 specification leaves open (a write to the export bank in the frame where export
-starts or ends, a command to a pair in reset), and the reference reports such a
-stimulus as a testbench error. On a slave chip, tests also avoid a change of
-``REF_PAIR``, a return of ``REF_PAIR`` to DATA while hold is high, a loss of
-the new reference pair before hold is released, and a moved reference lost
-while ``REF_PAIR`` is usable but no pair is in DATA, where the specification
-does not name the target.
+starts or ends), and the reference reports such a stimulus as a testbench
+error. On a slave chip, tests also avoid a change of ``REF_PAIR``, whose
+timing is not specified.
+
+At the sequencer's move into DFE_EXPORT the reference loads the export bank
+with the model's rounded feedback taps after the decision call of the frame
+that ends, which are the values the export bus shows in slot 46 of that
+frame. The reference does not follow the receiver's staging writes into its
+precoder reference, so a move into SWITCHOVER by the sequencer is reported
+as a testbench error. Tests enter SWITCHOVER through ``MODE.MANUAL`` and can
+then hand the pair to the sequencer.
+
+The timing reference keeps, for every pair, the boundary at which it last
+became usable, and decides each move and return from the candidates of the
+boundary as the interface specification gives them. A pair whose reset
+completes in slot 47, or that enters FAIL or leaves its usable states at the
+boundary, is therefore never taken, and a new pair lost before the release
+leads to a second move.
 
 Receive side
 ------------
@@ -266,6 +278,15 @@ Signal                     Type             Compared with the model
 ``rx_payload_*``           ports            every beat leaving with its bit count, in
                                             order, and valid in slots 0 to 44
 ========================== ================ ===============================================
+
+Every pulse of symbol n comes in frame n before the decision call, so the
+scoreboard settles each pulse stream at that call. The pulses seen in the
+frame are paired in order with the values the model gives for symbol n, and
+a pulse left over on either side fails the test at once, in every test. The
+slot is checked where the receiver specification names it: 40 for y(n),
+a(n) and e(n), 41 for staging writes and export events and 45 for the
+growth. Only the payload beats, which leave at the sink's pace, are compared
+in order across frames.
 
 The receive FIFO is followed with the model's beats. A beat enters at the
 edge that ends slot 45, and it is dropped as an overrun if the FIFO is full
@@ -459,18 +480,31 @@ Test                         What it checks                                     
                              ``EXPORT_STATUS`` read every 40 frames against the model.
                              Fails on any export event that the model did not give.
 ``pll_ref_failover``         Change to a slave chip with every pair in IDLE, where hold Reference selection on a slave chip,
-                             rises in slot 1, then every pair in manual DATA. The
-                             ``REF_PAIR`` pair is reset in a random slot and in slot    ``REF_AUTO``, ``CHIP_STATUS``, pair
-                             47, sent to FAIL with the lowest other pair in             reset and FAIL of the reference pair
-                             FAR_TRAIN, reset with ``REF_AUTO`` clear, and reset with
-                             no other pair in DATA until one or two pairs enter DATA
-                             at one boundary. Each time it comes back through
-                             FAR_TRAIN (no return) to DATA (return). Both outputs
-                             compared in every cycle, ``CHIP_STATUS`` read in each
-                             interval, every change of the outputs listed, and the
-                             other pairs' DAC samples counted. Then every pair to
-                             IDLE, back to master (hold falls in slot 1) and a new
-                             ``REF_PAIR`` on the master.
+                             rises in slot 1, then every pair in manual DATA. The       ``REF_AUTO``, ``CHIP_STATUS``, pair
+                             ``REF_PAIR`` pair is reset in a random slot and in slot 47 reset and FAIL of the reference pair,
+                             and returns at the end of its first FAR_TRAIN frame, is    returns
+                             sent to FAIL while another pair has gone from DATA to
+                             FAR_TRAIN, is reset with ``REF_AUTO`` clear, and is reset
+                             with no other pair usable until one or two pairs become
+                             usable at one boundary. The pair taken is the one usable
+                             longest, the lowest on a tie. Both outputs compared in
+                             every cycle, ``CHIP_STATUS`` read in each interval, every
+                             change of the outputs listed, and the other pairs' DAC
+                             samples counted. Then every pair to IDLE, back to master
+                             (hold falls in slot 1) and a new ``REF_PAIR`` on the
+                             master.
+``ref_move_order``           Slave chip with ``REF_AUTO``, the ``REF_PAIR`` pair in     Reference move by the age of the timing
+                             DATA, one other pair usable first and two more at one      loops, the slot-47 reset, a new pair
+                             later boundary. The ``REF_PAIR`` pair is reset, and in the lost before the release
+                             same frame the oldest other pair is reset in slot 47, so
+                             the lower of the two younger ones is taken. Then the new
+                             pair is reset in the frame between the move and the
+                             release, which gives a second move, and the new pair is
+                             committed to IDLE at the release boundary, which gives a
+                             second move one frame later. Each edge of both outputs at
+                             its cycle, ``CHIP_STATUS`` in every interval, and the
+                             return of ``REF_PAIR`` at the end of its first FAR_TRAIN
+                             frame.
 ``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
                              read-only writes and the staged and active copies of every staging, reset values, pair reset
                              sequencer, receiver and monitor register. The FFE
@@ -498,6 +532,31 @@ Test                         What it checks                                     
                              passes ``SEQ_ERLE_MIN`` 10 into DUPLEX_TRAIN, pair 1
                              fails 1,000,000 with cause 2. Monitors read in every
                              frame.
+``seq_fail``                 Four pairs of a master chip on quiet channels, each handed MSE and ERLE checks, export timeout in
+                             from a manual state to the sequencer with short segments.  DFE_EXPORT and SWITCHOVER, FAIL causes 2
+                             Pair 0 fails the MSE check at the end of DUPLEX_TRAIN      to 4, ``IRQ_STATUS.FAIL``, ``irq_o``,
+                             (cause 3), pair 1 passes it, enters DFE_EXPORT with the    the ways out of FAIL
+                             export bank loaded from its feedback taps and fails at the
+                             export timeout (cause 4), pair 2 fails at the export
+                             timeout in SWITCHOVER, and pair 3 fails the ERLE check
+                             (cause 2). Each move is due in the frame that the segment
+                             or export count gives. ``IRQ_STATUS.FAIL`` read in slot 44
+                             before and slot 0 of the first FAIL frame, ``irq_o`` low
+                             in slot 0 and high in slot 1, ``IRQ_SUMMARY`` in slot 4,
+                             state and cause 40 frames later. Pairs 0 and 2 leave FAIL
+                             by a pair reset, which clears the cause, pairs 1 and 3 by
+                             a manual state, which keeps it.
+``reset_commands``           Pairs 1 to 3 reset in turn while pair 0 carries DATA. In   Commands to a pair in reset, pending
+                             each reset every request of ``PAIR_CMD`` is written alone  requests and a pair reset, the ``RESET``
+                             and completes with PSLVERR, ``RESET`` with ``COMMIT`` too, flag
+                             and ``RESET``, ``CLEAR_COUNTERS`` and both complete
+                             without it. ``PAIR_CMD`` read after each write,
+                             ``STATUS.IN_RESET`` in slot 45 of the last reset frame and
+                             slot 1 after it, and the staged ``MODE`` never committed.
+                             Then all requests pending when ``RESET`` is written,
+                             ``RESET`` with ``COMMIT`` and ``PRE_LOAD`` to a running
+                             pair, and ``RESET`` in slot 47, after which the ``RESET``
+                             flag reads zero.
 ``snap_reads``               ``SNAP_REQ`` written in every slot with a read of the      Snapshots, reads waiting for the hold,
                              echo, FFE or DFE window right after it, on an updating     requests that meet, snapshot and pair
                              pair. FFE and DFE reads must complete in slot 0 of the     reset
@@ -550,8 +609,11 @@ Large first postcursor                  Feedback tap b_1 converges to the channe
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Export by the sequencer                 DFE_EXPORT entry with the export bank loaded from the
-                                        feedback coefficients, the MSE check, the export timeout
+Export handshake by the sequencer       The moves into SWITCHOVER and DATA by the sequencer on a
+                                        single chip, with the testbench sending the far end's
+                                        export frames and marker at the ADC. A marker with more
+                                        than 16 bit errors is checked in the model's self-test
+                                        only until then.
 ======================================= ===========================================================
 
 Measured ERLE
@@ -1413,8 +1475,8 @@ Top level         The first seed of every other test, and                   ``ec
                                                                             ``ec_erle_short_clipping`` and
                                                                             ``tx_long_jitter`` run the same logic for
                                                                             30,000 to 40,000 symbols.
-                                                                            ``tx_training_export`` with seed 1 fails in
-                                                                            Verilator (see the known issues).
+                                                                            ``tx_training_export`` with seed 1 repeats
+                                                                            seeds 2 and 5.
 Echo canceller    The first seed of every test but ``ec_random_lanes4``     ``ec_random_lanes4`` needs a second build at
                                                                             ``LANES`` 4
 Viterbi decoder   The first seed of every test
@@ -1423,7 +1485,7 @@ Back to back      None                                                      Each
                                                                             not reached.
 ================= ========================================================= ===========================================
 
-The figures below were measured by ``make coverage JOBS=2`` on a shared
+The figures below were measured by ``make coverage JOBS=3`` on a shared
 machine that other jobs loaded, so each step takes longer than it will in
 CI. The whole target took about 27 minutes. Building Verilator's top-level
 image is the largest step, and the longest runs are ``tx_pam_all``
@@ -1433,9 +1495,9 @@ image is the largest step, and the longest runs are ``tx_pam_all``
 ================= ============== ========================== ===============
 Testbench         Build          Runs                       Run time
 ================= ============== ========================== ===============
-Top level         376 s          30, all passed             930 s
-Echo canceller    138 s          4, all passed              9 s
-Viterbi decoder   69 s           6, all passed              21 s
+Top level         177 s          30, all passed             403 s
+Echo canceller    24 s           4, all passed              4 s
+Viterbi decoder   39 s           5, all passed              10 s
 ================= ============== ========================== ===============
 
 Results
@@ -1444,14 +1506,14 @@ Results
 ====================== ===================================== ======== =================
 Figure                 Result                                Target   Measured by
 ====================== ===================================== ======== =================
-Lines of the RTL       97.3 % (1,163 of 1,195)               90 %     ``make coverage``
-Branches of the RTL    96.8 % (1,007 of 1,040)               90 %     ``make coverage``
-Cover points           86 of 96 hit, 10 listed as not        all hit  ``make coverage``
+Lines of the RTL       97.1 % (1,169 of 1,204)               90 %     ``make coverage``
+Branches of the RTL    97.1 % (1,018 of 1,048)               90 %     ``make coverage``
+Cover points           91 of 98 hit, 7 listed as not         all hit  ``make coverage``
                        reached
 ====================== ===================================== ======== =================
 
 Counted per instance, as ``verilator_coverage`` counts, the figures are
-97.7 % of lines and 96.8 % of branches. The exclusions remove 14 points.
+97.3 % of lines and 96.7 % of branches. The exclusions remove 14 points.
 The missed lines and branches lie mostly in the export receiver and the
 sequencer's export states, which need a far end, and in the saturation arms
 of the receiver, the equalizers and the timing loop. The report lists each
@@ -1474,26 +1536,28 @@ Point                                     What it is                            
 ``seq_cover.c_state_echo_train``          A pair in ECHO_TRAIN                                                ``ec_counters``, ``ec_window``, ``rx_decision_echo`` and 6 more
 ``seq_cover.c_state_far_train``           A pair in FAR_TRAIN                                                 ``los_ref_move``, ``pll_ref_failover``, ``rx_snapshot_loops`` and 3 more
 ``seq_cover.c_state_duplex_train``        A pair in DUPLEX_TRAIN                                              ``rx_commit_index``, ``rx_decision_echo``, ``rx_snapshot_loops`` and 1 more
-``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``tx_training_export``
-``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``tx_training_export``
+``seq_cover.c_state_dfe_export``          A pair in DFE_EXPORT                                                ``seq_fail``, ``tx_training_export``
+``seq_cover.c_state_switchover``          A pair in SWITCHOVER                                                ``seq_fail``, ``tx_training_export``
 ``seq_cover.c_state_data``                A pair in DATA                                                      ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 15 more
-``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_silence``
+``seq_cover.c_state_fail``                A pair in FAIL                                                      ``pll_ref_failover``, ``seq_erle``, ``seq_fail``, ``seq_silence``
 ``seq_cover.c_idle_silence``              The sequencer moves from IDLE to SILENCE                            ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
 ``seq_cover.c_silence_echo_train``        The sequencer moves from SILENCE to ECHO_TRAIN                      ``seq_erle``, ``seq_silence``
 ``seq_cover.c_silence_far_train``         The sequencer moves from SILENCE to FAR_TRAIN                       ``los_ref_move``, ``seq_slave_onset``
 ``seq_cover.c_silence_fail``              The sequencer moves from SILENCE to FAIL                            ``seq_silence``
 ``seq_cover.c_echo_train_far_train``      The sequencer moves from ECHO_TRAIN to FAR_TRAIN                    ``seq_erle``, ``seq_silence``, ``seq_slave_onset``
 ``seq_cover.c_echo_train_duplex_train``   The sequencer moves from ECHO_TRAIN to DUPLEX_TRAIN                 ``seq_erle``
-``seq_cover.c_echo_train_fail``           The sequencer moves from ECHO_TRAIN to FAIL                         ``seq_erle``
+``seq_cover.c_echo_train_fail``           The sequencer moves from ECHO_TRAIN to FAIL                         ``seq_erle``, ``seq_fail``
 ``seq_cover.c_far_train_echo_train``      The sequencer moves from FAR_TRAIN to ECHO_TRAIN                    ``seq_erle``, ``seq_slave_onset``
 ``seq_cover.c_far_train_duplex_train``    The sequencer moves from FAR_TRAIN to DUPLEX_TRAIN                  Not reached (known issue)
-``seq_cover.c_duplex_train_dfe_export``   The sequencer moves from DUPLEX_TRAIN to DFE_EXPORT                 Not reached (known issue)
-``seq_cover.c_duplex_train_fail``         The sequencer moves from DUPLEX_TRAIN to FAIL                       Not reached (known issue)
+``seq_cover.c_duplex_train_dfe_export``   The sequencer moves from DUPLEX_TRAIN to DFE_EXPORT                 ``seq_fail``
+``seq_cover.c_duplex_train_fail``         The sequencer moves from DUPLEX_TRAIN to FAIL                       ``seq_fail``
 ``seq_cover.c_dfe_export_switchover``     The sequencer moves from DFE_EXPORT to SWITCHOVER                   Not reached (known issue)
-``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         Not reached (known issue)
+``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         ``seq_fail``
 ``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         Not reached (known issue)
-``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         Not reached (known issue)
+``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         ``seq_fail``
 ``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
+``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``, ``seq_silence``
+``seq_cover.c_fail_manual`` A pair leaves FAIL through a manual state                           ``seq_fail````pll_ref_failover``, ``seq_fail``
 ``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
 ``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
 ``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 12 more
@@ -1508,13 +1572,13 @@ Point                                     What it is                            
 ``ctl_cover.c_irq_dac_under``             ``IRQ_STATUS.DAC_UNDER`` raised                                     ``conv_flag_edges``, ``dac_fifo_full``, ``dac_underflow_align`` and 1 more
 ``ctl_cover.c_irq_tx_underrun``           ``IRQ_STATUS.TX_UNDERRUN`` raised                                   ``tx_underrun``
 ``ctl_cover.c_irq_rx_overrun``            ``IRQ_STATUS.RX_OVERRUN`` raised                                    ``rx_payload_backpressure``
-``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_silence``
+``ctl_cover.c_irq_fail``                  ``IRQ_STATUS.FAIL`` raised                                          ``seq_erle``, ``seq_fail``, ``seq_silence``
 ``ctl_cover.c_irq_signal_lost``           ``IRQ_STATUS.SIGNAL_LOST`` raised                                   ``los_ref_move``
 ``ctl_cover.c_irq_state_change``          ``IRQ_STATUS.STATE_CHANGE`` raised                                  ``adc_fifo_errors``, ``apb_regs``, ``coef_resets`` and 22 more
 ``ctl_cover.c_irq_saturation``            ``IRQ_STATUS.SATURATION`` raised                                    ``ec_saturation_irq``
 ``ctl_cover.c_irq_out``                   ``irq_o`` asserted                                                  ``adc_fifo_errors``, ``dac_underflow_align``, ``fifo_rate_offset`` and 5 more
-``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``reset_mid_traffic``
-``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               Not reached (known issue)
+``ctl_cover.c_reset_in_last_slot``        ``PAIR_CMD.RESET`` written in slot 47                               ``coef_resets``, ``pll_ref_failover``, ``ref_move_order`` and 3 more
+``ctl_cover.c_commit_with_reset``         ``COMMIT`` written to a pair in reset                               ``reset_commands``
 ``ctl_cover.c_commit_at_index``           ``COMMIT_AT_INDEX`` written in DATA                                 ``apb_regs``, ``rx_commit_index``
 ``ctl_cover.c_register_error``            A register access completes with PSLVERR                            ``apb_regs``, ``seq_regs``
 ``ctl_cover.c_access_in_reset``           A coefficient access refused in a pair reset                        ``coef_resets``, ``ec_window``, ``reset_mid_traffic``
@@ -1592,90 +1656,4 @@ load as much as wall-clock times do.
 
 These are the wall-clock times of the steps and their longest runs:
 
-=============================== ================ ============================================ ==============================
-Step                            Wall-clock time  Longest runs                                 Measured by
-=============================== ================ ============================================ ==============================
-``lint``                        22 s             Verilator on the full build, 17 s            ``make ci``, 8 cores
-``selftest``                    6 s                                                           ``make ci``, 8 cores
-``test``, top level             8 min 29 s for   ``tx_long_jitter`` 180 s and 167 s (random   ``make ci``, 8 cores
-                                122 runs         start), ``ec_erle_short`` 115 s,
-                                                 ``ec_erle_short_clipping`` 105 s,
-                                                 ``ec_erle_medium`` 104 s
-``test``, back to back          not finished     The first eight runs, started together,      ``make ci``, 8 cores
-                                                 all reached the 600 s limit
-``test``, back to back,         953 s            ``b2b_data_short`` 953 s (308 s of           ``make test-b2b JOBS=2``
-``b2b_data_short`` and                           processor time, a known failure),
-``b2b_startup``                                  ``b2b_startup`` 611 s (185 s)
-``test``, units                 4 s to 9 s a run ``ec_random`` 9 s (4 s of processor time)    ``make test-ec JOBS=1``
-``coverage``                    24 min (1,437 s) Top-level build 382 s, its 27 runs 914 s,    ``make coverage JOBS=2``
-                                                 ``tx_pam_all`` 334 s,
-                                                 ``rx_decision_echo`` 305 s
-``elab``                        10 s to 22 s     Both builds together                         ``make elab JOBS=2``
-``formal``                      1,248 s          mz_nlms_divisor 1,085 s, mz_rx_schedule      ``make formal JOBS=2``
-                                                 759 s, mz_tcs_pm_spread 602 s over its 8
-                                                 tasks (the longest 158 s)
-``mutants``, the 5 rows of the  1,473 s          Proofs of m013 and m017, about 450 s of      ``make mutants JOBS=1``
-echo canceller                                   processor time each                          ``MUTANT_ARGS="--unit ec"``
-=============================== ================ ============================================ ==============================
-
-The ``make ci`` figures are from the run that was stopped, with
-``JOBS=8``. ``make coverage`` and ``make formal`` were timed whole with
-their processor time on the loaded machine (1,497 s and 1,409 s), and gave
-their results of the sections above again (96.8 % of lines and of branches
-and 84 of 96 cover points, 7 proofs passed). ``make mutants`` was timed for
-the echo canceller's rows alone (930 s of processor time, 5 passed). The
-other mutant proofs are timed in section Mutants. Single top-level runs, timed again with their
-processor time (``tx_underrun``, ``seq_erle``, ``rx_decision_echo`` and
-``ec_erle_long``, 6 runs), used 94 % of the wall-clock time that the stopped
-run gave them. The two back-to-back runs used 13.6 ms (``b2b_startup``) and
-15.5 ms (``b2b_data_short``) of processor time per frame, against about 8 ms
-in the earlier whole run of ``b2b_data_short`` (160 s), so the processor
-time itself grows on a loaded machine.
-
-The run time of ``make ci`` with the steps side by side is close to the
-summed processor time of its runs divided by the number of cores, as long
-as no single run is longer than that. The sum is estimated from the figures
-above as follows:
-
-========================== =============== ===================================================
-Step                       Processor time  Basis
-========================== =============== ===================================================
-``lint``, ``selftest``,    1 min           Wall-clock times above
-``elab``
-``test``, top level        62 min          94 % of the 3,949 s summed over the 122 runs
-``test``, back to back     49 to 83 min    About 366,000 frames over the 22 runs, at 8 ms
-                                           to 13.6 ms a frame
-``test``, units            4 min           About 60 runs of 4 s
-``coverage``               25 min          Measured, 1,497 s
-``formal``                 24 min          Measured, 1,409 s
-``mutants``                52 min          1,914 s for the six proofs, 458 s for the
-                                           baseline runs and at most 720 s for the 24 runs
-Total                      217 to 251 min
-========================== =============== ===================================================
-
-On 8 cores this gives 27 to 31 minutes, plus the last runs that end alone.
-The longest single runs, mz_nlms_divisor (589 s to 1,085 s on a loaded
-machine), the mutant proofs and the back-to-back runs, start first, so the
-run should end within about 35 minutes. On 2 cores it gives 109 to 126
-minutes, close to or above the 2-hour limit of CI, so ``make ci`` is not yet
-safely inside that limit on a 2-core machine (known issues). ``make ci`` with the steps side by side has
-not been run whole yet.
-
-Release runs
-~~~~~~~~~~~~
-
-``make link`` runs the tests of ``dv/b2b/link.list`` in the back-to-back
-testbench, once each from a random start state, with ``LINK_TIMEOUT``
-(21,600 s) as the limit of each run, and prints the same count as
-``make test``. The listed known failures apply by test name. It runs
-``b2b_uc1`` (use case 1 with ``+FULL`` and ``+NEXT``), the three data tests,
-``b2b_startup`` and the three full-duplex tests at the lengths given in
-section Lengths. A data or startup run is about 150,000 frames, against
-14,000 to 21,000 in ``make test``, so one run takes about 20 to 40 minutes
-of one core and the whole target a few hours.
-
-``make link`` has not been run in full. Its ``b2b_data_short`` run was
-started alone (``make test-link`` with a limit of 1,500 s), printed the
-segment lengths 16,384, 30,000, 32,768 and 32,768 and a cycle budget of
-153,470 frames, moved the slave's pairs into ECHO_TRAIN at frame 16,501 and
-reached frame 26,000 with no error, after which it was stopped.
+=============================== ================ ============================================ =======================

@@ -152,7 +152,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 193 passed, 0 failed, 9 runs of 9 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 97.3 % line, 96.8 % branch, 86 of 96 cover points (10 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 97.1 % line, 97.1 % branch, 91 of 98 cover points (7 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
 | Duration of `make ci` through `.ci/run`, 8 cores | not yet measured with the steps side by side | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,177,833 cells, 21.60 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,855 cells, 2.79 mm2, 27 macros | | `make synth` |
