@@ -505,11 +505,17 @@ Top-level testbench
   coefficients written at the rails. The test loops keep the sum of the
   coefficients below 2, and no test drives saturation through the
   adaptation alone.
-- The decision scoreboard reports a pulse that the design gives and the
-  model does not only when the model next gives a pulse of the same kind.
-  Export events that the model never gives, as in every single-chip test,
-  are therefore missed. ``rx_export_search`` checks for such events at its
-  end, and the other tests do not.
+- The decision scoreboard pairs every pulse with the model's values of its
+  frame, but checks the slot only for y, a and e, the staging writes, the
+  export events and the growths. z, the error and the filtered symbols are
+  checked by frame. No run with a planted extra pulse has shown that the
+  scoreboard catches it.
+- A change of ``REF_PAIR`` on a slave chip is not specified, and the tests
+  avoid it. The testbench settles two readings of the reference rule that
+  the interface specification does not state in words: when the pair in use
+  was not usable in slot 47 but is usable again right after the boundary,
+  the move is made, and a return to ``REF_PAIR`` needs the pair in use to be
+  usable both in slot 47 and after the boundary.
 - The decision scoreboard does not check an FFE or DFE read that completes
   in slots 0 to 10 unless a snapshot holds the set, and the model is not
   exact for a window write between a tap's update and its read while the
