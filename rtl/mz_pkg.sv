@@ -388,4 +388,46 @@ package mz_pkg;
     logic [DATA_W-1:0] rdata;
   } coef_rsp_t;
 
+  // Rounding and saturation, on values sign-extended to ARITH_W bits
+  localparam int unsigned ARITH_W = 64;
+  typedef logic signed [ARITH_W-1:0] arith_t;
+
+  // Round half up at bit shift. The half is added in the width of the
+  // unit's own sum, so that a sum past its top wraps as the unit's adder
+  // does and the result is the same for every register value.
+  function automatic arith_t round_half_up(arith_t value, int unsigned width, int unsigned shift);
+    arith_t sum;
+    sum = value + (arith_t'(1) <<< (shift - 1));
+    sum = (sum <<< (ARITH_W - width)) >>> (ARITH_W - width);
+    return sum >>> shift;
+  endfunction
+
+  // Check that a value fits in width bits
+  function automatic logic in_range(arith_t value, int unsigned width);
+    arith_t limit;
+    limit = arith_t'(1) <<< (width - 1);
+    return (value < limit) && (value >= -limit);
+  endfunction
+
+  // Clamp to the range of width bits
+  function automatic arith_t saturate(arith_t value, int unsigned width);
+    arith_t limit;
+    arith_t result;
+    limit = arith_t'(1) <<< (width - 1);
+    if (value >= limit) begin
+      result = limit - arith_t'(1);
+    end else if (value < -limit) begin
+      result = -limit;
+    end else begin
+      result = value;
+    end
+    return result;
+  endfunction
+
+  // Round half up at bit shift, then saturate to out_width bits
+  function automatic arith_t round_sat(arith_t value, int unsigned width, int unsigned shift,
+                                       int unsigned out_width);
+    return saturate(round_half_up(value, width, shift), out_width);
+  endfunction
+
 endpackage

@@ -32,7 +32,6 @@ module mz_ec
   localparam int unsigned LEVELS = 4;
   localparam int unsigned SUM_W = EC_ACC_W + LEVELS;
   localparam int unsigned ECHO_SHIFT = 16;
-  localparam int unsigned ROUND_W = SUM_W - ECHO_SHIFT;
 
   // Fixed slots
   localparam slot_t HALF_ROWS = slot_t'(EC_ROWS_PER_PHASE);
@@ -48,7 +47,6 @@ module mz_ec
   typedef logic signed [EC_COEF_W-1:0] coef_t;
   typedef logic signed [EC_ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [ROUND_W-1:0] round_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [PASS_COUNT_W-1:0] count_t;
   typedef logic [LANE_COUNT_W-1:0] lane_count_t;
@@ -61,9 +59,6 @@ module mz_ec
     logic  clear;
   } row_ctl_t;
 
-  localparam sum_t ECHO_ROUND_HALF = sum_t'(1) <<< (ECHO_SHIFT - 1);
-  localparam res_t ECHO_MAX = res_t'({1'b0, {(RES_W - 1) {1'b1}}});
-  localparam res_t ECHO_MIN = res_t'({1'b1, {(RES_W - 1) {1'b0}}});
   localparam count_t ROW_PRODUCTS = count_t'(LANES);
 
   logic  in_reset;
@@ -524,25 +519,14 @@ module mz_ec
 
   // Round and saturate the estimate
   logic   round_en;
-  sum_t   round_sum;
-  round_t round_value;
+  arith_t round_value;
   res_t   round_echo;
   logic   round_over;
 
   assign round_en    = level_valid_q[LEVELS-1];
-  assign round_sum   = reduce_sum + ECHO_ROUND_HALF;
-  assign round_value = round_t'(round_sum >>> ECHO_SHIFT);
-  assign round_over  = (round_value > round_t'(ECHO_MAX)) | (round_value < round_t'(ECHO_MIN));
-
-  always_comb begin
-    if (round_value > round_t'(ECHO_MAX)) begin
-      round_echo = ECHO_MAX;
-    end else if (round_value < round_t'(ECHO_MIN)) begin
-      round_echo = ECHO_MIN;
-    end else begin
-      round_echo = res_t'(round_value);
-    end
-  end
+  assign round_value = round_half_up(arith_t'(reduce_sum), SUM_W, ECHO_SHIFT);
+  assign round_echo  = res_t'(saturate(round_value, RES_W));
+  assign round_over  = ~in_range(round_value, RES_W);
 
   logic echo_valid_q;
   logic echo_phase_q;

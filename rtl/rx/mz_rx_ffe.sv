@@ -22,7 +22,6 @@ module mz_rx_ffe
   localparam int unsigned PROD_W = RES_W + FFE_COEF_W;
   localparam int unsigned ACC_W = PROD_W + HIST_W;
   localparam int unsigned SUM_W = ACC_W + 1;
-  localparam int unsigned Z_WIDE_W = SUM_W - FFE_FRAC_SHIFT;
   localparam int unsigned UPD_PROD_W = RES_W + ERR_W;
   localparam int unsigned STEP_W = UPD_PROD_W - UPD_ROUND_BASE - MU_SHIFT_MIN;
   localparam int unsigned COEF_WIDE_W = FFE_COEF_W + 1;
@@ -33,16 +32,12 @@ module mz_rx_ffe
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [Z_WIDE_W-1:0] z_wide_t;
   typedef logic signed [UPD_PROD_W-1:0] upd_prod_t;
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [STEP_W:0] step_wide_t;
   typedef logic signed [COEF_WIDE_W-1:0] coef_wide_t;
   typedef logic [MU_VALUES-1:0] mu_select_t;
 
-  localparam sum_t Z_HALF = sum_t'(1) <<< (FFE_FRAC_SHIFT - 1);
-  localparam z_wide_t Z_MAX = z_wide_t'({1'b0, {(RES_W - 1) {1'b1}}});
-  localparam z_wide_t Z_MIN = -Z_MAX - z_wide_t'(1);
   localparam coef_wide_t COEF_MAX = coef_wide_t'({1'b0, {(FFE_COEF_W - 1) {1'b1}}});
   localparam coef_wide_t COEF_MIN = -COEF_MAX - coef_wide_t'(1);
   localparam mu_select_t MU_SELECT_ZERO = mu_select_t'(1);
@@ -405,29 +400,14 @@ module mz_rx_ffe
   end
 
   // Round and saturate z(n) in slot 37
-  sum_t    z_round;
-  z_wide_t z_wide;
-  res_t    z_sat;
-  res_t    rx_tcs_z_q;
-  logic    rx_tcs_valid_q;
-  logic    z_en;
-  logic    unused_z_low;
+  res_t z_sat;
+  res_t rx_tcs_z_q;
+  logic rx_tcs_valid_q;
+  logic z_en;
 
-  assign z_round = z_sum_q + Z_HALF;
-  assign z_wide = z_wide_t'(z_round >>> FFE_FRAC_SHIFT);
-  assign unused_z_low = ^z_round[FFE_FRAC_SHIFT-1:0];
+  assign z_sat = res_t'(round_sat(arith_t'(z_sum_q), SUM_W, FFE_FRAC_SHIFT, RES_W));
 
-  always_comb begin
-    if (z_wide > Z_MAX) begin
-      z_sat = res_t'(Z_MAX);
-    end else if (z_wide < Z_MIN) begin
-      z_sat = res_t'(Z_MIN);
-    end else begin
-      z_sat = res_t'(z_wide);
-    end
-  end
-
-  assign z_en = in_reset_i | strobe_i.z_round;
+  assign z_en  = in_reset_i | strobe_i.z_round;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

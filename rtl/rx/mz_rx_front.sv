@@ -23,7 +23,6 @@ module mz_rx_front
   localparam int unsigned PART_LO_W = SAMPLE_W + GAIN_LO_W + 1;
   localparam int unsigned PROD_W = SAMPLE_W + RX_GAIN_W + 1;
   localparam int unsigned DG_SHIFT = 10;
-  localparam int unsigned DG_WIDE_W = PROD_W - DG_SHIFT;
   localparam int unsigned RES_WIDE_W = RES_W + 1;
 
   // Phase 1 runs in slots 8 to 13 and phase 0 in slots 20 to 33
@@ -45,15 +44,11 @@ module mz_rx_front
   typedef logic signed [PART_HI_W-1:0] part_hi_t;
   typedef logic signed [PART_LO_W-1:0] part_lo_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [DG_WIDE_W-1:0] dg_wide_t;
   typedef logic signed [RES_WIDE_W-1:0] res_wide_t;
 
   localparam dc_sum_t DC_HALF = dc_sum_t'(1) <<< (DC_ROUND_SHIFT - 1);
-  localparam prod_t DG_HALF = prod_t'(1) <<< (DG_SHIFT - 1);
   localparam dc_free_t SAMPLE_MAX = dc_free_t'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
   localparam dc_free_t SAMPLE_MIN = -SAMPLE_MAX - dc_free_t'(1);
-  localparam dg_wide_t DG_MAX = dg_wide_t'({1'b0, {(RES_W - 1) {1'b1}}});
-  localparam dg_wide_t DG_MIN = -DG_MAX - dg_wide_t'(1);
   localparam res_wide_t RES_MAX = res_wide_t'({1'b0, {(RES_W - 1) {1'b1}}});
   localparam res_wide_t RES_MIN = -RES_MAX - res_wide_t'(1);
 
@@ -226,25 +221,10 @@ module mz_rx_front
   end
 
   // Round and saturate dg
-  prod_t    prod_round;
-  dg_wide_t dg_wide;
-  res_t     dg;
-  res_t     rx_res_dg_q;
-  logic     unused_prod_low;
+  res_t dg;
+  res_t rx_res_dg_q;
 
-  assign prod_round = mul_prod_s2 + DG_HALF;
-  assign dg_wide = dg_wide_t'(prod_round >>> DG_SHIFT);
-  assign unused_prod_low = ^prod_round[DG_SHIFT-1:0];
-
-  always_comb begin
-    if (dg_wide > DG_MAX) begin
-      dg = res_t'(DG_MAX);
-    end else if (dg_wide < DG_MIN) begin
-      dg = res_t'(DG_MIN);
-    end else begin
-      dg = res_t'(dg_wide);
-    end
-  end
+  assign dg = res_t'(round_sat(arith_t'(mul_prod_s2), PROD_W, DG_SHIFT, RES_W));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -15,15 +15,9 @@ module mz_rx_xf
   localparam int unsigned PHASES = 2;
   localparam int unsigned PROD_W = FFE_COEF_W + SYM_W;
   localparam int unsigned ACC_W = PROD_W + HIST_W;
-  localparam int unsigned XF_WIDE_W = ACC_W - XF_FRAC_SHIFT;
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [XF_WIDE_W-1:0] xf_wide_t;
-
-  localparam acc_t XF_HALF = acc_t'(1) <<< (XF_FRAC_SHIFT - 1);
-  localparam xf_wide_t XF_MAX = xf_wide_t'({1'b0, {(XF_W - 1) {1'b1}}});
-  localparam xf_wide_t XF_MIN = -XF_MAX - xf_wide_t'(1);
 
   // Keep x(n - 1) to x(n - 15); x(n) itself stays on sym_i for the frame
   sym_t [SYM_HIST_LEN-1:0] sym_hist_q;
@@ -98,23 +92,9 @@ module mz_rx_xf
   xf_t  [PHASES-1:0] rx_ec_xf_q;
   logic              rx_ec_valid_q;
   logic              xf_en;
-  logic [PHASES-1:0] unused_low;
 
-  always_comb begin
-    for (int unsigned phase = 0; phase < PHASES; phase++) begin
-      acc_t     rounded;
-      xf_wide_t wide;
-      rounded = xf_acc_q[phase] + XF_HALF;
-      wide = xf_wide_t'(rounded >>> XF_FRAC_SHIFT);
-      unused_low[phase] = ^rounded[XF_FRAC_SHIFT-1:0];
-      if (wide > XF_MAX) begin
-        xf_sat[phase] = xf_t'(XF_MAX);
-      end else if (wide < XF_MIN) begin
-        xf_sat[phase] = xf_t'(XF_MIN);
-      end else begin
-        xf_sat[phase] = xf_t'(wide);
-      end
-    end
+  for (genvar phase = 0; phase < PHASES; phase++) begin : g_round
+    assign xf_sat[phase] = xf_t'(round_sat(arith_t'(xf_acc_q[phase]), ACC_W, XF_FRAC_SHIFT, XF_W));
   end
 
   assign xf_en = in_reset_i | strobe_i.round;

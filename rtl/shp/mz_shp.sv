@@ -19,7 +19,6 @@ module mz_shp
   localparam int unsigned TAP_W = STEP_W + LANE_W;
   localparam int unsigned LINE_LEN = SHP_TAPS_PER_PHASE - 1;
   localparam int unsigned ACC_W = SHP_COEF_W + SYM_W + STEP_W;
-  localparam int unsigned ROUND_W = ACC_W - SHP_SHIFT;
   localparam int unsigned STEP_SPAN = 2 ** STEP_W;
   localparam int unsigned TAP_SPAN = 2 ** TAP_W;
 
@@ -27,13 +26,9 @@ module mz_shp
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [TAP_W-1:0] tap_t;
   typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [ROUND_W-1:0] round_t;
 
   localparam step_t LAST_STEP = step_t'(SHP_TAPS_PER_PHASE - 1);
   localparam lane_t LAST_LANE = lane_t'(SHP_PHASES - 1);
-  localparam acc_t ROUND_HALF = acc_t'(1) <<< (SHP_SHIFT - 1);
-  localparam sample_t SAMPLE_MAX = sample_t'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
-  localparam sample_t SAMPLE_MIN = sample_t'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
   localparam shp_coef_t COEF_ZERO = '0;
   localparam sym_t SYM_ZERO = '0;
 
@@ -298,22 +293,11 @@ module mz_shp
   end
 
   // Round half up and saturate
-  acc_t round_sum;
-  round_t round_value;
   sample_t round_sample;
 
-  assign round_sum   = lane_acc[round_phase_q] + ROUND_HALF;
-  assign round_value = round_t'(round_sum >>> SHP_SHIFT);
-
-  always_comb begin
-    if (round_value > round_t'(SAMPLE_MAX)) begin
-      round_sample = SAMPLE_MAX;
-    end else if (round_value < round_t'(SAMPLE_MIN)) begin
-      round_sample = SAMPLE_MIN;
-    end else begin
-      round_sample = sample_t'(round_value);
-    end
-  end
+  assign round_sample = sample_t'(round_sat(
+      arith_t'(lane_acc[round_phase_q]), ACC_W, SHP_SHIFT, SAMPLE_W
+  ));
 
   // Register the DAC write
   logic shp_dac_valid_q;
