@@ -150,7 +150,7 @@ Receive side
 The receive side is checked at observation points inside each pair as well as
 at the ports. These wires of ``mz_pair`` are fixed by the design as
 observation points, and the testbench reads them through the hierarchy
-``mz_tb.dut.gen_pair[p].u_pair`` (types in ``rtl/mz_pkg.sv``):
+``mz_tb.dut.u_top.gen_pair[p].u_pair`` (types in ``rtl/mz_pkg.sv``):
 
 ===================== ==================== ==============================================
 Signal                Type                 Compared with the model

@@ -2,7 +2,6 @@
 
 class mz_b2b_env;
   virtual mz_tb_if vif[B2B_CHIPS];
-  virtual mz_b2b_if obs;
   mz_tb_apb apb[B2B_CHIPS];
   mz_tb_strobes strobes[B2B_CHIPS];
   mz_tb_payload payload[B2B_CHIPS];
@@ -30,11 +29,9 @@ class mz_b2b_env;
   // Receive sink control
   bit rx_hold[B2B_CHIPS][TB_PAIRS];
 
-  function new(virtual mz_tb_if master_if, virtual mz_tb_if slave_if, virtual mz_b2b_if obs,
-               int unsigned seed);
+  function new(virtual mz_tb_if master_if, virtual mz_tb_if slave_if, int unsigned seed);
     vif[0]   = master_if;
     vif[1]   = slave_if;
-    this.obs = obs;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       apb[c] = new(vif[c]);
       apb[c].max_gap = 1;
@@ -46,19 +43,6 @@ class mz_b2b_env;
         ends[c][p].noise_seed = int'(seed) * 17 + 1009 * (4 * c + p) + 1;
         ends[c][p].tau = longint'($urandom_range(B2B_UNITS_PER_SYMBOL / 2 - 1, 0));
       end
-      vif[c].apb_psel_i = 1'b0;
-      vif[c].apb_penable_i = 1'b0;
-      vif[c].apb_pwrite_i = 1'b0;
-      vif[c].apb_paddr_i = '0;
-      vif[c].apb_pwdata_i = '0;
-      vif[c].apb_pstrb_i = '0;
-      vif[c].apb_pprot_i = '0;
-      vif[c].dac_strobe_i = '0;
-      vif[c].adc_strobe_i = '0;
-      vif[c].adc_data_i = '0;
-      vif[c].tx_payload_valid_i = '0;
-      vif[c].tx_payload_data_i = '0;
-      vif[c].rx_payload_ready_i = '0;
     end
   endfunction
 
@@ -181,8 +165,8 @@ class mz_b2b_env;
       end
     end
 
-    e.observe(slot, obs.sym[c][p], obs.residual[c][p], obs.dec[c][p], obs.z[c][p], obs.xf[c][p],
-              obs.state[c][p]);
+    e.observe(slot, vif[c].obs_sym[p], vif[c].obs_residual[p], vif[c].obs_dec[p], vif[c].obs_z[p],
+              vif[c].obs_xf[p], vif[c].obs_state[p]);
 
     // Record the transmit beats in DATA symbol order, zero for an underrun
     if (slot == 0) begin

@@ -49,4 +49,5 @@ interface mz_tb_if
   wire pre_coef_t     [ DFE_TAPS-1:0]               obs_dfe_export     [NUM_PAIRS];
   wire tcs_status_t                                 obs_tcs_status     [NUM_PAIRS];
   wire tcs_event_t                                  obs_tcs_event      [NUM_PAIRS];
+  wire pair_state_e                                 obs_state          [NUM_PAIRS];
 endinterface
