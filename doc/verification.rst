@@ -576,6 +576,11 @@ converter strobe drivers and payload source and sink, which are the classes
 of the top-level testbench. Both chips are reset together, so both frame
 timers show the same slot.
 
+Both testbenches take the clock from ``mz_tb_clock`` and place each chip with
+``mz_tb_chip``, which connects ``mz_top`` to its own ``mz_tb_if``, holds the
+inputs idle and the reset released until the test drives them, and fills the
+observation points of every pair.
+
 Channel
 ~~~~~~~
 
