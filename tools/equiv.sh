@@ -6,7 +6,8 @@ usage() {
   echo "usage: $0 DIR BASE TOP FILE..." >&2
   echo "Compares module TOP as the working tree has it with TOP at revision BASE," >&2
   echo "register by register. FILE names the sources from the top of the repository," >&2
-  echo "packages first. A file under rtl/models/ is read as a black box." >&2
+  echo "packages first. A file under rtl/models/ is read as a black box, with the" >&2
+  echo "macro's slow-corner Liberty from PDK_ROOT." >&2
   echo "Prints EQUIVALENT, DIFFERENT or NOANSWER, the module and a reason on one line." >&2
   exit 2
 }
@@ -29,16 +30,23 @@ if ! git archive "$base" rtl | tar -x -C "$dir/golden"; then
 fi
 cp -r rtl "$dir/candidate/"
 
-# Replace each macro model by its port list
-for side in golden candidate; do
-  for file in "${files[@]}"; do
-    case "$file" in
-      rtl/models/*)
+# Replace each macro model by its port list, and take its Liberty
+libraries=()
+for file in "${files[@]}"; do
+  case "$file" in
+    rtl/models/*)
+      for side in golden candidate; do
         awk 'NR == 1 { print "(* blackbox *)"; next } { print } /^\);/ { print "endmodule"; exit }' \
           "$file" > "$dir/$side/$file"
-        ;;
-    esac
-  done
+      done
+      library=${PDK_ROOT:-}/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(basename "$file" .sv)_slow_1p08V_125C.lib
+      if [ ! -f "$library" ]; then
+        echo "NOANSWER $top no Liberty for $file at $library"
+        exit 0
+      fi
+      libraries+=("$library")
+      ;;
+  esac
 done
 
 # Write a flat gate netlist of each side
@@ -46,19 +54,21 @@ for side in golden candidate; do
   echo "equiv: netlist of the $side side"
   if ! (cd "$dir/$side" && timeout 3600 yosys -q -l netlist.log -p \
     "read_slang --top $top ${files[*]}; synth -flatten -top $top; opt_clean -purge; \
-     write_verilog -noattr -noexpr $top.v" > /dev/null 2>&1); then
+     setundef -zero; write_verilog -noattr -noexpr $top.v" > /dev/null 2>&1); then
     echo "NOANSWER $top no netlist of the $side side, see $dir/$side/netlist.log"
     exit 0
   fi
 done
 
 # Compare register by register
+liberty_list=$(IFS=,; echo "${libraries[*]}")
 cat > "$dir/job.yaml" << EOF
 input_paths: [golden/$top.v, candidate/$top.v]
 verilog_design1_top: $top
 verilog_design2_top: $top
 registers: paired
 fine_cells: both
+liberty_files: [$liberty_list]
 report_json: report.json
 log_file: eqcheck.log
 EOF
