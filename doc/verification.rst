@@ -162,7 +162,7 @@ Receive side
 The receive side is checked at observation points inside each pair as well as
 at the ports. These wires of ``mz_pair`` are fixed by the design as
 observation points, and the testbench reads them through the hierarchy
-``mz_tb.dut.gen_pair[p].u_pair`` (types in ``rtl/mz_pkg.sv``):
+``mz_tb.dut.u_top.gen_pair[p].u_pair`` (types in ``rtl/mz_pkg.sv``):
 
 ===================== ==================== ==============================================
 Signal                Type                 Compared with the model
@@ -660,6 +660,11 @@ set to slave through ``CHIP_CTRL.ROLE``. Each chip has its own APB master,
 converter strobe drivers and payload source and sink, which are the classes
 of the top-level testbench. Both chips are reset together, so both frame
 timers show the same slot.
+
+Both testbenches take the clock from ``mz_tb_clock`` and place each chip with
+``mz_tb_chip``, which connects ``mz_top`` to its own ``mz_tb_if``, holds the
+inputs idle and the reset released until the test drives them, and fills the
+observation points of every pair.
 
 Channel
 ~~~~~~~
