@@ -226,3 +226,66 @@ not exist yet.
        on every loop (known issues).
      - b2b_duplex_* and b2b_data_* (known failures), ``make
        b2b-duplex-model`` for the model alone
+   * - The cursor gain stage, adapting while the far end is silent in the
+       local final ECHO_TRAIN, sees residual echo alone and climbs to its
+       rail before DUPLEX_TRAIN, where it scales the echo step.
+     - serious
+     - Fix adopted for the specification: the gain adapts only while the far
+       end's signal is there and holds through local echo training and
+       silence, and the equalizer gear counts hold too. The gain stage is
+       not built yet.
+     - Planned: master and slave startup with the gain read at the end of
+       each segment
+   * - A timing detector on the fixed reference-tap path loses its reference
+       in DATA, because the line then carries the precoder's output and the
+       detector gains a bias of about b_1 times the cursor at SWITCHOVER.
+     - serious
+     - Open. The detector is to be chosen on floating-point runs through
+       SWITCHOVER and DATA at each loop's rate. The study so far found no
+       detector that meets the lock, error and wander targets on every loop
+       (receiver specification, Detector study).
+     - ``make b2b-model B2B_MODEL_PROGRAM=timing`` for the study. Planned:
+       the phase across SWITCHOVER inside the wander bound on every loop
+   * - The MSE check for DATA used the transmit rate's need with no margin,
+       while the receive rate is set by the far end.
+     - minor
+     - Fix adopted for the specification: the check uses the receive rate's
+       need less the export and tracking allowances, and a far end that
+       announces another rate sends the pair to FAIL. Not built yet.
+     - Planned: a far end announcing a rate other than ``RATE.RX_BITS``
+   * - Survivor decisions arrive near slot 54, after the echo update's
+       slot-50 deadline, so they cannot drive the echo update.
+     - serious
+     - The echo update keeps the slicer's zero-delay decision, as the design
+       already does. Survivor decisions may drive only the equalizer, the
+       cursor gain and the timing loop.
+     - Proof mz_rx_schedule (``make formal``) for the present decision
+       slots. Planned: the proof extended to the slots of every loop's
+       decision
+   * - Timing sign-off named only the slow corner.
+     - minor
+     - Fixed. The layout is signed off for setup and hold at the slow and
+       fast corners with separate minimum and maximum port delays.
+     - ``make pnr``, each block at both corners
+   * - A frequency offset reached pairs that trained before the reference
+       locked, because each pair followed the far end's slip on its own phase
+       word.
+     - serious
+     - Partly fixed. The reference is ``REF_PAIR`` while usable, otherwise the
+       candidate whose loop has run longest, and it moves in any state, not
+       only in DATA. Not built yet: the PLL following the reference pair's
+       phase word, the other pairs' integrators held, and the bench's clock
+       offset.
+     - ref_move_order and pll_ref_failover for the move rule. Planned: 100
+       and -100 ppm back to back, with the preferred reference started last
+       and held in reset
+   * - A slave pair reset in DATA and restarted late takes the master's final
+       ECHO_TRAIN as its onset, and a one-way dropout lets the slave take
+       running DATA as an onset.
+     - serious
+     - Fix adopted for the specification: one rule at every entry to SILENCE,
+       with the slave arming its onset only after a guard of master silence
+       and the master silent long enough and retrying after an unanswered
+       segment 3. Not built yet.
+     - b2b_los_master and b2b_los_slave (known failures). Planned: pair reset
+       at either end restarted early and late, and a one-way dropout
