@@ -230,10 +230,10 @@ not exist yet.
        local final ECHO_TRAIN, sees residual echo alone and climbs to its
        rail before DUPLEX_TRAIN, where it scales the echo step.
      - serious
-     - Fix adopted for the specification: the gain adapts only while the far
-       end's signal is there and holds through local echo training and
-       silence, and the equalizer gear counts hold too. The gain stage is
-       not built yet.
+     - Fix adopted in the plan: the gain adapts only while the far end's
+       signal is there and holds through local echo training and silence,
+       and the equalizer gear counts hold too. Not yet in the specification
+       or the design.
      - Planned: master and slave startup with the gain read at the end of
        each segment
    * - A timing detector on the fixed reference-tap path loses its reference
@@ -249,9 +249,10 @@ not exist yet.
    * - The MSE check for DATA used the transmit rate's need with no margin,
        while the receive rate is set by the far end.
      - minor
-     - Fix adopted for the specification: the check uses the receive rate's
-       need less the export and tracking allowances, and a far end that
-       announces another rate sends the pair to FAIL. Not built yet.
+     - Fix adopted in the plan: the check uses the receive rate's need less
+       the export and tracking allowances, and a far end that announces
+       another rate sends the pair to FAIL. Not yet in the specification or
+       the design.
      - Planned: a far end announcing a rate other than ``RATE.RX_BITS``
    * - Survivor decisions arrive near slot 54, after the echo update's
        slot-50 deadline, so they cannot drive the echo update.
@@ -283,9 +284,9 @@ not exist yet.
        ECHO_TRAIN as its onset, and a one-way dropout lets the slave take
        running DATA as an onset.
      - serious
-     - Fix adopted for the specification: one rule at every entry to SILENCE,
-       with the slave arming its onset only after a guard of master silence
-       and the master silent long enough and retrying after an unanswered
-       segment 3. Not built yet.
+     - Fix adopted in the plan: one rule at every entry to SILENCE, with the
+       slave arming its onset only after a guard of master silence and the
+       master silent long enough and retrying after an unanswered segment 3.
+       Not yet in the specification or the design.
      - b2b_los_master and b2b_los_slave (known failures). Planned: pair reset
        at either end restarted early and late, and a one-way dropout
