@@ -18,6 +18,9 @@ module mz_tb;
 
   mz_tb_if #(.NUM_PAIRS(TB_PAIRS)) tb_if (.clk_i(clk_i));
 
+`ifdef MZ_GLS
+  `include "mz_gls_dut.svh"
+`else
   mz_top #(
       .NUM_PAIRS(TB_PAIRS),
       .LANES    (TB_LANES)
@@ -69,6 +72,7 @@ module mz_tb;
     assign tb_if.obs_tcs_status[p] = dut.gen_pair[p].u_pair.tcs_status_o;
     assign tb_if.obs_tcs_event[p] = dut.gen_pair[p].u_pair.tcs_event_o;
   end
+`endif
 
   // Reference and checks at the rising edge, stimulus at the falling edge.
   // Each process seeds its own generator so that +SEED alone decides a run.
