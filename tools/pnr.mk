@@ -29,11 +29,16 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 pnr-%:
 	NUM_CORES=$(NUM_CORES) tools/pnr.sh $(PNR_DIR)/$* $* $(PNR_TOP_$*) $(or $(PNR_MACROS_$*),0) $(PNR_PARAMS_$*)
 
-# Reset check on the netlist of the one-pair build, from unknown state
-GLS_PAIRS := 1
+# Gate-level runs of the full build from unknown state: the reset check, then
+# top-level tests as NAME.SEED. The testbench is built for four pairs and reads
+# the ports of the pair's units, so those modules are kept with their ports.
+GLS_PAIRS := 4
 GLS_PARAMS := NUM_PAIRS=$(GLS_PAIRS) LANES=16
+GLS_KEEP := mz_pair mz_tx mz_shp mz_ec mz_nlms mz_rx mz_tcs
+GLS_TESTS ?= tx_underrun.1 ec_counters.1
 
 .PHONY: gls
 
 gls:
-	NUM_CORES=$(NUM_CORES) tools/gls.sh $(BUILD)/gls $(GLS_PAIRS) $(GLS_PARAMS)
+	NUM_CORES=$(NUM_CORES) GLS_KEEP="$(GLS_KEEP)" GLS_TESTS="$(GLS_TESTS)" \
+	  tools/gls.sh $(BUILD)/gls $(GLS_PAIRS) $(GLS_PARAMS)
