@@ -27,6 +27,9 @@ module mz_tb_chip
     tb_if.rx_payload_ready_i = '0;
   end
 
+`ifdef MZ_GLS
+  `include "mz_gls_dut.svh"
+`else
   mz_top #(
       .NUM_PAIRS(NUM_PAIRS),
       .LANES    (LANES)
@@ -79,4 +82,5 @@ module mz_tb_chip
     assign tb_if.obs_tcs_event[p] = u_top.gen_pair[p].u_pair.tcs_event_o;
     assign tb_if.obs_state[p] = u_top.gen_pair[p].u_pair.ctl_cfg_i.state;
   end
+`endif
 endmodule
