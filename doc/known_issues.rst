@@ -11,11 +11,6 @@ Features not yet built
 =============================== ========================================================
 Item                            Reason and present behaviour
 =============================== ========================================================
-Gate-level top-level test       ``make gls`` runs only the reset check on the one-pair
-                                netlist. The top-level testbench is built for four
-                                pairs and reads internal nets of each pair, which a
-                                flat netlist does not have, so no top-level test runs
-                                on a netlist.
 Layout of the whole block       ``make pnr`` lays out the units of one pair, the
                                 control unit for one pair and the echo canceller at
                                 ``LANES`` 2. The echo canceller at ``LANES`` 16
@@ -583,6 +578,15 @@ Synthesis and layout
   do not show that the reset behaviour is equal.
 - Hold slack at the fast corner is 0.16 to 0.19 ns on every block, below
   the hold margin of 0.2 ns that the flow aims at, though positive.
+- ``make gls`` simulates no timing (no SDF, cell models without specify
+  blocks), and the netlist it builds with the units' ports kept misses the
+  clock in synthesis and relaxes it, so it checks the function only. By
+  default it runs two tests (``tx_underrun``, ``ec_counters``) once each,
+  without the random-start pass. Thirteen more tests passed once on such a
+  netlist by hand.
+- The gate-level top (``dv/gls/mz_gls_dut.svh``) repeats the port list of
+  ``mz_top`` and names the observation points of four pairs one by one, so
+  a new port or observation point must be added there too.
 - The SRAM macro's pins lie mostly off the routing track grid (4 of 150 on
   it, by the macro placer's warning). Routing still ended with no
   violation.
