@@ -37,10 +37,13 @@ module mz_rx_timing
 
   // Take y(n) and a(n) off the decision bus in slot 40. The bus leaves the
   // decision unit's flops, so the products start there without a register.
+  // The products take the bus ungated, which keeps the valid flag's fan-out
+  // off them, and m(n) is cleared in slot 42 when no pulse came.
   res_t dec_y;
   res_t dec_a;
   res_t y_prev_q;
   res_t a_prev_q;
+  logic dec_valid_q;
   logic prev_en;
 
   assign dec_y   = dec_i.valid ? dec_i.y : '0;
@@ -49,11 +52,13 @@ module mz_rx_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      y_prev_q <= '0;
-      a_prev_q <= '0;
+      y_prev_q    <= '0;
+      a_prev_q    <= '0;
+      dec_valid_q <= 1'b0;
     end else if (prev_en) begin
-      y_prev_q <= in_reset_i ? '0 : dec_y;
-      a_prev_q <= in_reset_i ? '0 : dec_a;
+      y_prev_q    <= in_reset_i ? '0 : dec_y;
+      a_prev_q    <= in_reset_i ? '0 : dec_a;
+      dec_valid_q <= ~in_reset_i & dec_i.valid;
     end
   end
 
@@ -70,7 +75,7 @@ module mz_rx_timing
       .s1_en_i     (strobe_i.dec),
       .s2_en_i     (strobe_i.mul2),
       .a_i         (a_prev_q),
-      .b_i         (dec_y),
+      .b_i         (dec_i.y),
       .product_s2_o(late_prod_s2)
   );
 
@@ -83,7 +88,7 @@ module mz_rx_timing
       .s1_en_i     (strobe_i.dec),
       .s2_en_i     (strobe_i.mul2),
       .a_i         (y_prev_q),
-      .b_i         (dec_a),
+      .b_i         (dec_i.a),
       .product_s2_o(early_prod_s2)
   );
 
@@ -115,7 +120,7 @@ module mz_rx_timing
     if (!rst_ni) begin
       det_m_q <= '0;
     end else if (det_en) begin
-      det_m_q <= in_reset_i ? '0 : det_sat;
+      det_m_q <= (in_reset_i || !dec_valid_q) ? '0 : det_sat;
     end
   end
 
@@ -140,6 +145,24 @@ module mz_rx_timing
     endcase
   end
 
+  // Copy the loop gains with m(n) in slot 42. The active settings change
+  // only at a frame boundary, so the copy equals them in slot 43.
+  logic [LOOP_GAIN_W-1:0] kp_q;
+  logic [LOOP_GAIN_W-1:0] ki_q;
+  logic                   i_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kp_q   <= '0;
+      ki_q   <= '0;
+      i_en_q <= 1'b0;
+    end else if (det_en) begin
+      kp_q   <= kp_i;
+      ki_q   <= ki_i;
+      i_en_q <= i_en_i;
+    end
+  end
+
   // Step I and Theta in slot 43
   integ_t integ_q;
   integ_t integ_d;
@@ -148,25 +171,70 @@ module mz_rx_timing
   loop_t  integ_sum;
   integ_t prop_step;
   integ_t integ_step;
+  logic   integ_high;
+  logic   integ_low;
   logic   loop_en;
 
-  assign integ_step = integ_t'(det_m_q) <<< ki_i;
-  assign prop_step  = integ_t'(det_m_q) <<< kp_i;
+  assign integ_step = integ_t'(det_m_q) <<< ki_q;
+  assign prop_step  = integ_t'(det_m_q) <<< kp_q;
   assign integ_sum  = loop_t'(integ_q) + loop_t'(integ_step);
+  assign integ_high = ~integ_sum[LOOP_W-1] & integ_sum[LOOP_W-2];
+  assign integ_low  = integ_sum[LOOP_W-1] & ~integ_sum[LOOP_W-2];
 
   always_comb begin
-    if (!i_en_i) begin
+    if (!i_en_q) begin
       integ_d = '0;
-    end else if (integ_sum > INTEG_MAX) begin
+    end else if (integ_high) begin
       integ_d = integ_t'(INTEG_MAX);
-    end else if (integ_sum < INTEG_MIN) begin
+    end else if (integ_low) begin
       integ_d = integ_t'(INTEG_MIN);
     end else begin
       integ_d = integ_t'(integ_sum);
     end
   end
 
-  assign theta_d = theta_q + theta_t'(prop_step) + theta_t'(integ_d);
+  // Form Theta for each outcome of the integrator alongside it. The sum
+  // with I(n - 1) and the step is kept in carry-save form, so the
+  // saturation only selects and never feeds an adder.
+  theta_t theta_prop;
+  theta_t theta_high;
+  theta_t theta_low;
+  theta_t theta_free;
+  theta_t save_sum;
+  theta_t save_carry;
+  theta_t free_sum;
+  theta_t free_carry;
+  theta_t high_sum;
+  theta_t high_carry;
+
+  assign save_sum = theta_q ^ theta_t'(prop_step) ^ theta_t'(integ_q);
+  assign save_carry = ((theta_q & theta_t'(prop_step)) | (theta_q & theta_t'(integ_q)) |
+                       (theta_t'(prop_step) & theta_t'(integ_q))) << 1;
+  assign free_sum = save_sum ^ save_carry ^ theta_t'(integ_step);
+  assign free_carry = ((save_sum & save_carry) | (save_sum & theta_t'(integ_step)) |
+                       (save_carry & theta_t'(integ_step))) << 1;
+  assign theta_free = free_sum + free_carry;
+
+  assign high_sum = theta_q ^ theta_t'(prop_step) ^ theta_t'(INTEG_MAX);
+  assign high_carry = ((theta_q & theta_t'(prop_step)) | (theta_q & theta_t'(INTEG_MAX)) |
+                       (theta_t'(prop_step) & theta_t'(INTEG_MAX))) << 1;
+  assign theta_high = high_sum + high_carry;
+
+  assign theta_prop = theta_q + theta_t'(prop_step);
+  assign theta_low = theta_prop ^ theta_t'(INTEG_MIN);
+
+  always_comb begin
+    if (!i_en_q) begin
+      theta_d = theta_prop;
+    end else if (integ_high) begin
+      theta_d = theta_high;
+    end else if (integ_low) begin
+      theta_d = theta_low;
+    end else begin
+      theta_d = theta_free;
+    end
+  end
+
   assign loop_en = in_reset_i | (strobe_i.loop & (loop_run | loop_clear));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
