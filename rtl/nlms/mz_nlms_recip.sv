@@ -309,8 +309,22 @@ module mz_nlms_recip
   // Gain G = mu y2 2^11, or mu y2 2^2 with the decision source, whose P
   // has an LSB of 2^-22 in place of 2^-31
   full_t full;
+  logic  decision_q;
+  logic  decision_en;
 
-  assign full = decision_i ? {DECISION_DROP'(0), mul_prod[MUY2_W-1:0], DECISION_GAIN_SHIFT'(0)} :
+  // Copy the error source in slot 19. The state moves inside a frame only
+  // when a pair reset starts, and the reset clears the gain in slot 20.
+  assign decision_en = (slot_i == slot_ahead(GAIN_SLOT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_q <= 1'b0;
+    end else if (decision_en) begin
+      decision_q <= decision_i;
+    end
+  end
+
+  assign full = decision_q ? {DECISION_DROP'(0), mul_prod[MUY2_W-1:0], DECISION_GAIN_SHIFT'(0)} :
                              {mul_prod[MUY2_W-1:0], GAIN_SHIFT'(0)};
 
   // Shift by p with rounding and saturate in slot 20. The bit shifted out
