@@ -120,7 +120,9 @@ module mz_rx_front
   // Remove the DC estimate, then move the estimate toward the sample.
   // The difference is taken in the drain slot from the sample being
   // registered, because the estimate only moves in the next slot and the
-  // shift and sum leave no room for it there.
+  // shift and sum leave no room for it there. It takes the FIFO's sample
+  // ungated, which keeps the reset off the subtraction. The estimate moves
+  // only after a valid drain outside reset, when the two samples agree.
   dc_t      dc_q;
   dc_t      dc_d;
   dc_sum_t  dc_sum;
@@ -135,7 +137,7 @@ module mz_rx_front
   assign dc_sum  = dc_sum_t'(dc_q) + DC_HALF;
   assign dc_mean = dc_mean_t'(dc_sum >>> DC_ROUND_SHIFT);
   assign dc_free = dc_free_t'(rx_dc_sample_q) - dc_free_t'(dc_mean);
-  assign dc_diff = dc_sum_t'(dc_t'({sample_d, DC_ROUND_SHIFT'(0)})) - dc_sum_t'(dc_q);
+  assign dc_diff = dc_sum_t'(dc_t'({adc_i.sample, DC_ROUND_SHIFT'(0)})) - dc_sum_t'(dc_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
