@@ -118,6 +118,22 @@ module mz_nlms_power
       .prod_o   (xf1_square_prod)
   );
 
+  // Copy the error source and the leak shift in slot 1. The shift changes
+  // only at a frame boundary, and the state moves inside a frame only when a
+  // pair reset starts, which clears P in slot 2.
+  logic              decision_q;
+  logic [LEAK_W-1:0] leak_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_q   <= 1'b0;
+      leak_shift_q <= '0;
+    end else if (square_join_en) begin
+      decision_q   <= decision_i;
+      leak_shift_q <= leak_shift_i;
+    end
+  end
+
   // Take the mean square of the filtered symbols with the decision source.
   // Each square is at most 2^30, so the halved sum fits P.
   logic   [XF_SQUARE_W:0] xf_square_sum;
@@ -125,7 +141,7 @@ module mz_nlms_power
 
   assign xf_square_sum = {1'b0, xf0_square_prod[XF_SQUARE_W-1:0]} +
                          {1'b0, xf1_square_prod[XF_SQUARE_W-1:0]};
-  assign power_target = decision_i ? power_t'(xf_square_sum[XF_SQUARE_W:1]) :
+  assign power_target = decision_q ? power_t'(xf_square_sum[XF_SQUARE_W:1]) :
                                      {square_prod[SQUARE_W-1:0], SQUARE_SHIFT'(0)};
 
   // Move P toward X. The shift rounds down, so P never passes X.
@@ -137,7 +153,7 @@ module mz_nlms_power
   logic   unused_signs;
 
   assign power_diff = diff_t'({1'b0, power_target}) - diff_t'({1'b0, power_q});
-  assign power_step = power_diff >>> leak_shift_i;
+  assign power_step = power_diff >>> leak_shift_q;
   assign power_en = in_reset_i | power_slot_q;
   assign power_d = in_reset_i ? '0 : power_q + power_t'(power_step);
 
