@@ -112,32 +112,42 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -2.15 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,177,833 cells).
-                                estimate; -1.31 ns on the The worst paths of the netlist,
-                                design before the         each about 12.8 ns and 45 to 47
-                                decision unit and         levels, run from the sequencer's
-                                sequencer joined          configuration registers in the
-                                                          control unit into the timing
-                                                          loop's phase accumulator. They
-                                                          cross from the control unit into
-                                                          the pair, whose synthesis is
-                                                          shared by the four pairs, so each
-                                                          side gets only a guessed share of
-                                                          the period. Of the worst path,
-                                                          7.16 ns are cell delay and 5.69 ns
-                                                          the wire-load estimate. Without
-                                                          wire loads every path meets the
-                                                          clock by 1.89 ns or more. The
-                                                          feedback equalizer's sum now
-                                                          accumulates in carry-save form, the
-                                                          echo lane and the equalizer's pair
-                                                          accumulators pick their high half
-                                                          by the carry of the low half, and
-                                                          the product additions are split
-                                                          between the two multiply stages, so
-                                                          none of these paths is among the
-                                                          ten worst. Earlier rounds put
+96 MHz at the slow corner,      -0.74 ns worst setup      Measured by ``make synth`` on the
+full design                     slack by the synthesis    present design (1,178,739 cells).
+                                estimate                  The netlist timing, with wires by
+                                                          area and fan-out, gives -2.36 ns.
+                                                          Its worst paths, about 12.3 ns and
+                                                          34 or 35 levels, are the pair's
+                                                          event counters and the sequencer's
+                                                          export and loss counters in the
+                                                          control unit, whose increment
+                                                          starts at the pair's reset flag.
+                                                          Next are the transmitter's DATA
+                                                          symbol index (34 levels) and the
+                                                          monitor's growth average (50
+                                                          levels). Of the worst path, 5.82 ns
+                                                          are cell delay and 6.45 ns the
+                                                          wire-load estimate. Without wire
+                                                          loads every path meets the clock by
+                                                          2.00 ns or more. The timing loop
+                                                          now copies its gains in slot 42 and
+                                                          forms Theta for each outcome of the
+                                                          integrator's saturation beside it,
+                                                          the reciprocal and the power update
+                                                          copy the error source (and the leak
+                                                          shift) a slot ahead, the detector
+                                                          clears m(n) after the products when
+                                                          no decision came, and the DC
+                                                          difference takes the FIFO's sample
+                                                          ungated. None of these paths is
+                                                          among the ten worst. Earlier rounds
+                                                          split the feedback equalizer's sum
+                                                          into carry-save form, picked the
+                                                          high half of the echo lane and the
+                                                          equalizer's pair accumulators by
+                                                          the carry of the low half, split
+                                                          the product additions between the
+                                                          two multiply stages, and put
                                                           operand registers in front of every
                                                           multiply, carry-save rows across
                                                           the first multiply stage, slot
@@ -149,7 +159,9 @@ full design                     slack by the synthesis    present design (1,177,
                                                           borrow chain and the DC shift next
                                                           to its shifter. Figures move by up
                                                           to 0.9 ns between runs of nearly
-                                                          the same design.
+                                                          the same design. The same design
+                                                          without the copies in the power
+                                                          update gave -0.38 ns.
 Data-mode acceptance            Short loop, 3 bits: met   Slicer MSE within 0.5 dB of the
                                 on seven of eight pairs   floating-point model and decoded
                                 of ``b2b_data_short``     bits equal to the C trellis decoder
@@ -562,14 +574,14 @@ Design
 
 Synthesis and layout
 
-- The worst path of ``make synth`` (-2.15 ns, 47 levels, the same path in
-  every pair) runs from the sequencer's configuration register in the
-  control unit into the phase register of the timing loop. It needs a
-  register at the pair's configuration input or inside the timing loop.
-  Next are the DC update of the front end (-2.07 ns), the reciprocal's gain
-  from the control unit (-2.56 ns), the slicer into the timing multiplier
-  (-2.17 ns) and the filtered-symbol multiplier (-1.84 ns). Thousands of
-  endpoints are still negative.
+- The worst paths of ``make synth`` (-2.36 ns in the netlist timing, 35
+  levels) are now in the control unit. The pair's event counters and the
+  sequencer's export and loss counters increment in one cycle from the
+  pair's reset flag. The transmitter's DATA symbol index (-2.13 ns, 34
+  levels) is a 32-bit increment in one cycle too, and the monitor's growth
+  average follows (-2.12 ns, 50 levels). No path of the receiver or the
+  step control is among the ten worst. Thousands of endpoints are still
+  negative.
 - Synthesis builds an adder as a carry chain whenever its own estimate
   calls the clock met, and none of its options selects the adder form. The
   synthesis script lengthens register-to-register paths by 15 % in the

@@ -144,9 +144,9 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 97.3 % line, 96.8 % branch, 86 of 96 cover points (10 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
 | Duration of `make ci` through `.ci/run`, 8 cores | not yet measured with the steps side by side | about half an hour | `.ci/run` |
-| Cells, area, SRAM macros (full design) | 1,177,833 cells, 21.60 mm2, 108 macros | | `make synth` |
-| Echo canceller per pair | 109,855 cells, 2.79 mm2, 27 macros | | `make synth` |
-| Worst setup slack at 96 MHz, slow corner | -2.15 ns (missed) | 0 ns or more | `make synth` |
+| Cells, area, SRAM macros (full design) | 1,178,739 cells, 21.61 mm2, 108 macros | | `make synth` |
+| Echo canceller per pair | 109,532 cells, 2.79 mm2, 27 macros | | `make synth` |
+| Worst setup slack at 96 MHz, slow corner | -0.74 ns (missed) | 0 ns or more | `make synth` |
 
 ## Layout of the repository
 
