@@ -147,7 +147,19 @@ module mz_nlms_checker
   assert property (frame_i.slot != POWER_SLOT && !in_reset |=> $stable(status_o.power))
   else $error("P changed outside slot 2");
 
+  a_power_copies_steady :
+  assert property (frame_i.slot == POWER_SLOT && !in_reset |-> $stable(
+      ctl_cfg_i.state
+  ) && $stable(
+      cfg_i.leak_shift
+  ))
+  else $error("state or leak shift changed in slot 2, after the power update copied them");
+
   // Gain hold
+  a_gain_copy_steady :
+  assert property (frame_i.slot == GAIN_SLOT && !in_reset |-> $stable(ctl_cfg_i.state))
+  else $error("state changed in slot 20, after the reciprocal copied it");
+
   a_gain_held :
   assert property (frame_i.slot != GAIN_SLOT && !in_reset |=> $stable(status_o.gain))
   else $error("g changed between its writes");

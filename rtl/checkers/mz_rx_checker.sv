@@ -294,6 +294,10 @@ module mz_rx_checker
   assert property (frame_i.slot == LOOP_SLOT && loop_clears |=> status_o == '0)
   else $error("timing loop not cleared");
 
+  a_loop_gains_steady :
+  assert property (frame_i.slot == LOOP_SLOT |-> $stable({rx_cfg_i.kp, rx_cfg_i.ki, rx_cfg_i.i_en}))
+  else $error("loop gains changed in slot 43, after the loop copied them");
+
   a_loop_no_integ :
   assert property (frame_i.slot == LOOP_SLOT && !rx_cfg_i.i_en |=> status_o.integ == '0 || $stable(
       status_o.integ
