@@ -588,8 +588,12 @@ Synthesis and layout
 - The equivalence proofs of ``make pnr`` run in the checker's replace mode,
   in which registers can start in any state that serves the proof, so they
   do not show that the reset behaviour is equal.
-- Hold slack at the fast corner is 0.16 to 0.19 ns on every block, below
+- Hold slack at the fast corner is 0.14 to 0.19 ns on every block, below
   the hold margin of 0.2 ns that the flow aims at, though positive.
+- The layout figures of the README come from the design before its last
+  timing changes. A later ``make pnr`` on a revision between the two passed
+  on eight of the nine blocks. The receive unit was not laid out again, and
+  the final design has not been laid out.
 - ``make gls`` simulates no timing (no SDF, cell models without specify
   blocks), and the netlist it builds with the units' ports kept misses the
   clock in synthesis and relaxes it, so it checks the function only. By

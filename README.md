@@ -159,7 +159,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Duration of `make ci` through `.ci/run`, 8 cores | not yet measured with the steps side by side | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,178,739 cells, 21.61 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,532 cells, 2.79 mm2, 27 macros | | `make synth` |
-| Worst setup slack at 96 MHz, slow corner | -0.74 ns (missed) | 0 ns or more | `make synth` |
+| Worst setup slack at 96 MHz, slow corner | -0.74 ns by the synthesis estimate, -2.36 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
 
 Layout of each block by `make pnr` at 96 MHz (target: every net routed, no
 router violation, setup and hold slack of 0 ns or more at both corners; each
@@ -178,8 +178,12 @@ routed netlist is proved equal to its RTL):
 | Receive unit | 46,877 | 593,933 | 1.35 / 2.97 | 0.32 / 0.18 | 0 |
 
 Each port has a maximum delay of 3.0 ns and a minimum of 0.3 ns (inputs)
-or -0.3 ns (outputs). `make gls` passes its reset check and the two tests on
-the full netlist (1,166,076 cells), without timing.
+or -0.3 ns (outputs). The table comes from the design before its last
+timing changes in the RTL. A later run on a revision between the two passed
+the check on eight of the nine blocks, with the same or better setup slack
+and a fast-corner hold slack down to 0.14 ns (echo canceller). The receive
+unit was not laid out again. `make gls` passes its reset check and the two
+tests on the full netlist (1,166,076 cells), without timing.
 
 ## Layout of the repository
 
