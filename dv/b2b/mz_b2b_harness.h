@@ -29,6 +29,29 @@ enum {
 #define TABLE_CHANNEL 1
 #define TABLE_NEXT 2
 
+/* Timing, converter and training figures shared by the model harnesses */
+#define CHIPS 2
+#define GEARS 4
+#define GEAR_LENGTHS 3
+#define CYCLES_PER_SYMBOL 48
+#define DAC_PERIOD 12
+#define ADC_PERIOD 24
+#define DAC_START 30
+#define ADC_START 10
+#define UNITS_PER_SYMBOL 196608
+#define TABLE_SHIFT 17
+#define ADC_SHIFT 5
+#define NOISE_SD 32.0
+#define TABLE_ONE 4194304.0
+#define FFE_ONE 262144.0
+#define FFE_MAX 0x7FFFFF
+#define GAIN_ONE 8192.0
+#define QUIET 50
+#define GUARD 64
+#define FFE_START 256
+#define DFE_MU 8
+#define REFERENCE_TAP 10
+
 void mz_b2b_seed(unsigned seed);
 double mz_b2b_uniform(void);
 double mz_b2b_gaussian(void);

@@ -8,33 +8,12 @@
 #include "mz_b2b_harness.h"
 #include "mz_model.h"
 
-#define CHIPS 2
-#define GEARS 4
-#define GEAR_LENGTHS 3
-#define CYCLES_PER_SYMBOL 48
-#define DAC_PERIOD 12
-#define ADC_PERIOD 24
-#define DAC_START 30
-#define ADC_START 10
-#define UNITS_PER_SYMBOL 196608
 #define UNITS_PER_WORD 3
 #define WORDS_PER_SYMBOL 65536
-#define TABLE_SHIFT 17
-#define ADC_SHIFT 5
-#define NOISE_SD 32.0
-#define TABLE_ONE 4194304.0
-#define FFE_ONE 262144.0
-#define FFE_MAX 0x7FFFFF
 #define SLICER_ONE 32768.0
-#define GAIN_ONE 8192.0
 #define DG_SCALE (1024.0 * 4194304.0)
 
 /* Plan of b2b_duplex_short and b2b_duplex_medium */
-#define QUIET 50
-#define GUARD 64
-#define FFE_START 256
-#define DFE_MU 8
-#define REFERENCE_TAP 10
 #define WINDOW 2000
 #define ERLE_DROP_DB 1.0
 

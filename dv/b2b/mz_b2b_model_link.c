@@ -8,32 +8,15 @@
 #include "mz_b2b_harness.h"
 #include "mz_model.h"
 
-#define CHIPS 2
 #define PAIRS 2
 #define DFE_TAPS 64
 #define FFE_TAPS 32
-#define GEARS 4
-#define GEAR_LENGTHS 3
-#define CYCLES_PER_SYMBOL 48
-#define DAC_PERIOD 12
-#define ADC_PERIOD 24
-#define DAC_START 30
-#define ADC_START 10
-#define UNITS_PER_SYMBOL 196608
 #define UNITS_PER_THETA 3
-#define TABLE_SHIFT 17
-#define ADC_SHIFT 5
-#define NOISE_SD 32.0
-#define TABLE_ONE 4194304.0
-#define FFE_ONE 262144.0
-#define FFE_MAX 0x7FFFFF
 #define SLICER_ONE 32768.0
-#define GAIN_ONE 8192.0
 #define TRACEBACK 48
 #define MAX_BEATS 65536
 
 /* Plan of the data tests of the back-to-back testbench */
-#define QUIET 50
 #define SEGMENT2 1000
 #define SEGMENT3 6000
 #define SEGMENT4 6000
@@ -41,10 +24,6 @@
 #define PRELOAD_AFTER 100
 #define EXPORT_HOLD 300
 #define SETTLE 500
-#define GUARD 64
-#define FFE_START 256
-#define DFE_MU 8
-#define REFERENCE_TAP 10
 #define PAYLOAD_SETTLE 100
 #define MSE_TOLERANCE_DB 0.5
 #define WANDER_LIMIT 4096

@@ -8,33 +8,16 @@
 #include "mz_b2b_harness.h"
 #include "mz_model.h"
 
-#define CHIPS 2
 #define PAIRS 2
 #define ENDS (CHIPS * PAIRS)
 #define DFE_TAPS 64
-#define GEARS 4
-#define GEAR_LENGTHS 3
-#define CYCLES_PER_SYMBOL 48
-#define DAC_PERIOD 12
-#define ADC_PERIOD 24
-#define DAC_START 30
-#define ADC_START 10
-#define UNITS_PER_SYMBOL 196608
 #define UNITS_PER_THETA 3
-#define TABLE_SHIFT 17
-#define ADC_SHIFT 5
-#define NOISE_SD 32.0
-#define TABLE_ONE 4194304.0
-#define FFE_ONE 262144.0
-#define FFE_MAX 0x7FFFFF
-#define GAIN_ONE 8192.0
 #define HISTORY 128
 #define LAG_MIN 16
 #define LAG_MAX 64
 #define MAX_RUNS 64
 
 /* Bring-up with every segment long enough for the slave to acquire */
-#define QUIET 50
 #define SEGMENT 4000
 #define DUPLEX 5000
 #define RESET_SEGMENT2 16384
@@ -45,10 +28,6 @@
 #define SWITCHOVER 1500
 #define PRELOAD_AFTER 100
 #define SETTLE 500
-#define GUARD 64
-#define FFE_START 256
-#define DFE_MU 8
-#define REFERENCE_TAP 10
 #define TRAIN_SPAN 1000
 
 static const int gear_mu[GEARS] = {43690, 21845, 10923, 2731};
