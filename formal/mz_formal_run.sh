@@ -15,7 +15,7 @@ cd "$(dirname "$0")"
 
 if [ -n "$task" ]; then
   label=$job:$task
-  command=(sby -f --prefix "$build/$job" "$job.sby" "$task")
+  command=(sby -f -d "$build/${job}_$task" "$job.sby" "$task")
 else
   label=$job
   command=(sby -f -d "$build/$job" "$job.sby")
