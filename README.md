@@ -190,9 +190,9 @@ tests on the full netlist (1,166,076 cells), without timing.
 | Folder | Contents |
 |---|---|
 | `rtl/` | Design, file lists `mz_rtl.f`, `mz_sim_models.f` (simulation model of the RAM macro) and `mz_checkers.f` (bound checkers) |
-| `dv/` | C reference model, top-level and unit testbenches, tests, loop generator, mutant table |
+| `dv/` | C reference model, top-level, back-to-back and unit testbenches, gate-level top, tests, loop generator, model harnesses, mutant table |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Synthesis constraints |
+| `syn/` | Synthesis constraints, the layout configuration, SDC and power grid, and the layout report check |
 | `doc/` | Specification and verification documents |
 | `include/` | Register header |
-| `tools/` | Scripts and notes for the simulator and synthesis |
+| `tools/` | Scripts and notes for the simulator, synthesis, layout and equivalence checking |
