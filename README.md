@@ -151,12 +151,12 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
-| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.02 dB and equal to the model's decoder on every pair, no payload beat wrong on 7 of 8 pairs | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
-| Test runs (top level, echo canceller and decoder units twice each, back to back once) | 193 passed, 0 failed, 9 runs of 9 listed known failures | all pass | `make test` |
+| Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.01 dB and equal to the model's decoder on every compared pair, no payload beat wrong on any of the 8 pairs (3,404 beats each) | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
+| Test runs (top level, echo canceller and decoder units twice each, back to back once) | 224 passed, 0 failed, 8 runs of 8 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 97.1 % line, 97.1 % branch, 91 of 98 cover points (7 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
-| Duration of `make ci` through `.ci/run`, 8 cores | not yet measured with the steps side by side | about half an hour | `.ci/run` |
+| Line and branch coverage of the RTL, cover points of the test plan | 97.5 % line, 97.1 % branch, 93 of 98 cover points (5 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
+| Duration of `make ci` through `.ci/run`, 8 cores | 41 min (2,480 s; the longest steps `test` 2,442 s and `coverage` 2,402 s side by side), missed | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,178,739 cells, 21.61 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,532 cells, 2.79 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -0.74 ns by the synthesis estimate, -2.36 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
