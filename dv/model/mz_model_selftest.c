@@ -2779,6 +2779,21 @@ typedef struct {
   int marker_symbol;
 } deframe_count;
 
+/* Master far end holding random export taps, after 40 DUPLEX_TRAIN symbols */
+static void export_link_start(link *l, int *bank, deframe_count *c) {
+  int n;
+  int k;
+
+  link_start(l, MASTER);
+  for (k = 0; k < 64; k++) {
+    bank[k] = (int)(lcg_next() & 0xFFFF) - 32768;
+    mz_model_write_export(l->far, k + 1, bank[k]);
+  }
+  for (n = 0; n < 40; n++) link_step(l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
+  memset(c, 0, sizeof(*c));
+  c->marker_symbol = -1;
+}
+
 static void deframe_run(link *l, int far_state, int symbols,
                         deframe_count *c, const int *bank) {
   int n;
@@ -2822,14 +2837,7 @@ static void test_rx_deframer(void) {
   group("export-frame receiver on frames from the model transmitter");
 
   /* A good frame, then a second one with nothing written */
-  link_start(&l, MASTER);
-  for (k = 0; k < 64; k++) {
-    bank[k] = (int)(lcg_next() & 0xFFFF) - 32768;
-    mz_model_write_export(l.far, k + 1, bank[k]);
-  }
-  for (n = 0; n < 40; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
-  memset(&c, 0, sizeof(c));
-  c.marker_symbol = -1;
+  export_link_start(&l, bank, &c);
   deframe_run(&l, ST_DFE_EXPORT, 1080, &c, bank);
   status = mz_model_rxd_export_status(l.near);
   check("first frame writes 64 staging taps", c.writes, 64);
@@ -2947,14 +2955,7 @@ static void marker_with_flips(const int *flips, int count, int *found,
   int n;
   int k;
 
-  link_start(&l, MASTER);
-  for (k = 0; k < 64; k++) {
-    bank[k] = (int)(lcg_next() & 0xFFFF) - 32768;
-    mz_model_write_export(l.far, k + 1, bank[k]);
-  }
-  for (n = 0; n < 40; n++) link_step(&l, ST_DUPLEX_TRAIN, ST_DUPLEX_TRAIN, 0);
-  memset(&c, 0, sizeof(c));
-  c.marker_symbol = -1;
+  export_link_start(&l, bank, &c);
   deframe_run(&l, ST_DFE_EXPORT, 1500, &c, bank);
   *found = 0;
   *data = 0;
