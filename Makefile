@@ -55,7 +55,9 @@ bench_env = TB_FILELISTS="$(call bench_files,$(1))" TB_TOP=$(call bench_top,$(1)
 
 TB_SOURCES := dv/model/mz_model.c
 KNOWN_FAILURES := dv/tests/known_failures.list
-TEST_TIMEOUT ?= 600
+# Each test's cycle budget stops a hung test. The wall-clock limit only stops
+# a stuck simulator, so it leaves room for a loaded or small machine.
+TEST_TIMEOUT ?= 1800
 
 # Macro models fill their memories with random words in the random-start pass
 RANDOM_START_DEFINES := MZ_RAM_RANDOM_INIT
