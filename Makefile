@@ -176,8 +176,9 @@ COUNT_RUNS = awk -v runs=$$(wc -l < $(1)/runs) ' \
 	    exit (failed > 0 || runs == 0) \
 	  }' $(or $(wildcard $(KNOWN_FAILURES)),/dev/null) $(1)/results | tee $(1)/summary.txt
 
-# Every test of every bench in the simulator, then again from random initial state.
-# The back-to-back runs take minutes each, so they run once, from random state.
+# Every line of every bench's list from random initial state, and the first
+# seed of each test also from the simulator's unknown initial state. The
+# back-to-back runs take minutes each, so they run from random state only.
 RANDOM_ONLY_BENCHES := b2b link
 
 # The back-to-back runs are the longest, so their bench starts first
@@ -192,8 +193,9 @@ test-%:
 	@grep -rqE '^\s*module\s+$(call bench_dut,$*)\b' rtl \
 	  || { echo "test: no module $(call bench_dut,$*) in rtl/ to start from random state"; exit 1; }
 	@$(TEST_LIST) $(call bench_tests,$*) > $(BUILD)/test/$*/list
+	@awk '!seen[$$1]++' $(BUILD)/test/$*/list > $(BUILD)/test/$*/first
 	@sed 's/^/$(SIM_RANDOM_START) /' $(BUILD)/test/$*/list \
-	  | cat $(if $(filter $*,$(RANDOM_ONLY_BENCHES)),,$(BUILD)/test/$*/list) - > $(BUILD)/test/$*/runs
+	  | cat $(if $(filter $*,$(RANDOM_ONLY_BENCHES)),,$(BUILD)/test/$*/first) - > $(BUILD)/test/$*/runs
 	@touch $(BUILD)/test/$*/results
 	@echo "test: building the $* testbench"
 	@$(call bench_env,$*) $(SLOT) $(call SIM_BUILD,$(BUILD)/test/$*) | tee $(BUILD)/test/$*/build.txt

@@ -1037,8 +1037,9 @@ seed and any further plusargs. The testbench is built from ``rtl/mz_rtl.f``,
 
    make test
 
-This runs every test in the simulator, once as listed and once with the
-design started from random state, and prints the result of each run and a
+This runs every line of the list in the simulator with the design started
+from random state, runs the first seed of each test once more from the
+simulator's unknown initial state, and prints the result of each run and a
 closing count. The simulator's own commands are in ``tools/``. To run one test
 by hand, pass ``+TEST=<name>`` and ``+SEED=<n>``. ``+SYMBOLS=<n>`` changes the
 length of ``tx_pam_all`` (symbols per rate), ``tx_long_jitter``,

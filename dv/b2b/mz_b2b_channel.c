@@ -3,6 +3,11 @@
 #include <stdlib.h>
 #include <string.h>
 
+/* Keep C linkage where a C++ compiler builds this file for the DPI */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define CHIPS 2
 #define PAIRS 4
 #define TABLE_STEPS (400 * 256)
@@ -187,3 +192,7 @@ int mz_b2b_table_symbol_peak(int id) {
   }
   return (int)peak;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -2,6 +2,11 @@
 #include <math.h>
 #include <string.h>
 
+/* Keep C linkage where a C++ compiler builds this file for the DPI */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define CHIPS 2
 #define PAIRS 4
 #define FFE_TAPS 32
@@ -92,3 +97,7 @@ double mz_b2b_float_e(int chip, int pair) {
 double mz_b2b_float_dfe(int chip, int pair, int tap) {
   return receivers[chip][pair].dfe[tap];
 }
+
+#ifdef __cplusplus
+}
+#endif
