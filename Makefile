@@ -35,7 +35,7 @@ FILES_b2b := $(RTL_F) $(wildcard $(MACRO_F)) rtl/mz_checkers.f dv/b2b/tb.f
 TB_TOP_b2b := mz_b2b_tb
 DUT_b2b := $(TOP)
 TESTS_b2b := dv/b2b/tests.list
-SOURCES_b2b := dv/b2b/mz_b2b_channel.c dv/b2b/mz_b2b_float.c
+SOURCES_b2b := dv/b2b/mz_b2b_channel.c dv/b2b/mz_b2b_float.c dv/b2b/mz_b2b_flip.c
 # Back-to-back runs at the specification's lengths, for a release (make link)
 FILES_link := $(FILES_b2b)
 TB_TOP_link := $(TB_TOP_b2b)

@@ -92,6 +92,7 @@ class mz_b2b_end;
   longint unsigned signal_losts;
   longint unsigned exports_good;
   longint unsigned exports_bad;
+  bit fail_expected;
   bit reset_pending;
   longint unsigned reset_frame;
   bit in_pair_reset;
@@ -470,23 +471,33 @@ class mz_b2b_end;
     if (model_pair < 0 || next_state < 0) return;
     if (events & SEQ_EVENT_FAIL) begin
       fails++;
-      tb_error($sformatf(
-               "%s: the sequencer model fails at frame %0d with SEQ_STATUS 0x%03h, MON_PWR_D 0x%08h, MON_PWR_R 0x%08h, MON_PWR_E 0x%08h",
-               label,
-               next_frame,
-               mz_model_seq_status(
-                   model_pair
-               ),
-               mz_model_seq_monitor(
-                   model_pair, 0
-               ),
-               mz_model_seq_monitor(
-                   model_pair, 1
-               ),
-               mz_model_seq_monitor(
-                   model_pair, 2
-               )
-               ));
+      if (fail_expected)
+        tb_info($sformatf(
+                "%s: the sequencer model fails at frame %0d with SEQ_STATUS 0x%03h, as the test expects",
+                label,
+                next_frame,
+                mz_model_seq_status(
+                    model_pair
+                )
+                ));
+      else
+        tb_error($sformatf(
+                 "%s: the sequencer model fails at frame %0d with SEQ_STATUS 0x%03h, MON_PWR_D 0x%08h, MON_PWR_R 0x%08h, MON_PWR_E 0x%08h",
+                 label,
+                 next_frame,
+                 mz_model_seq_status(
+                     model_pair
+                 ),
+                 mz_model_seq_monitor(
+                     model_pair, 0
+                 ),
+                 mz_model_seq_monitor(
+                     model_pair, 1
+                 ),
+                 mz_model_seq_monitor(
+                     model_pair, 2
+                 )
+                 ));
     end
     if (events & SEQ_EVENT_SIGNAL_LOST) signal_losts++;
     if (events & SEQ_EVENT_EXPORT_ENTRY) begin

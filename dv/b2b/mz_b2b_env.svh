@@ -77,6 +77,7 @@ class mz_b2b_env;
           far  = 0;
           next = 0;
           if (channel_on) mz_b2b_adc(c, p, nominal, offset, int'(e.with_next), echo, far, next);
+          if (channel_on) far += mz_b2b_flip_far(c, p, nominal, offset);
           if (e.drop_on) far = -far;
 
           // Add noise at the ADC input, then round and saturate

@@ -6,9 +6,11 @@ package mz_b2b_pkg;
   import mz_tb_pkg::*;
 
   `include "mz_b2b_defs.svh"
+  `include "mz_b2b_flip.svh"
   `include "mz_b2b_end.svh"
   `include "mz_b2b_env.svh"
   `include "mz_b2b_test.svh"
   `include "mz_b2b_start.svh"
+  `include "mz_b2b_marker.svh"
   `include "mz_b2b_tests.svh"
 endpackage

@@ -41,6 +41,7 @@ class mz_b2b_startup extends mz_b2b_test;
   int erle_min = B2B_SEQ_ERLE_MIN;
   int mse_max = B2B_SEQ_MSE_MAX;
   int ed_level = -1;
+  int export_timeout = B2B_SEQ_EXPORT_TIMEOUT;
 
   function new(string name, mz_b2b_env env);
     int late_chip;
@@ -88,7 +89,7 @@ class mz_b2b_startup extends mz_b2b_test;
     values[REG_SEQ_SEG4] = plan.seg4;
     values[REG_SEQ_SEG5] = seg5[c];
     values[REG_SEQ_GUARD] = plan.guard;
-    values[REG_SEQ_EXPORT_TIMEOUT] = B2B_SEQ_EXPORT_TIMEOUT;
+    values[REG_SEQ_EXPORT_TIMEOUT] = export_timeout;
     values[REG_SEQ_SILENCE_TIMEOUT] = B2B_SEQ_SILENCE_TIMEOUT;
     values[REG_SEQ_ERLE_MIN] = erle_min;
     values[REG_SEQ_MSE_MAX] = mse_max;

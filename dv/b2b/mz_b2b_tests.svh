@@ -399,6 +399,7 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_rate rate;
   mz_b2b_uc1 uc1;
   mz_b2b_uc4 uc4;
+  mz_b2b_marker marker;
   if (name == "b2b_startup" || name.substr(0, 6) == "b2b_l1_") begin
     startup = new(name, env);
     return startup;
@@ -406,6 +407,10 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   if (name == "b2b_los_master" || name == "b2b_los_slave") begin
     loss = new(name, env, name == "b2b_los_slave");
     return loss;
+  end
+  if (name.substr(0, 10) == "b2b_marker_") begin
+    marker = new(name, env);
+    return marker;
   end
   if (name == "b2b_l2_rate") begin
     rate = new(name, env);
