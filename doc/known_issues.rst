@@ -261,6 +261,34 @@ Link and back-to-back testbench
   leaves the slicer input near zero, so only 3 or 4 of the 4 symbols are
   decided wrongly. The drop delay of 25 frames holds for the short loop
   only.
+- The marker error tests (``b2b_marker_errors_*``) invert whole far-end
+  symbols on the wire. The change is placed from the far end's first DAC
+  FIFO read on the nominal strobe grid, so it holds only for the first run
+  after the global reset and without DAC underflow or strobe jitter. The far
+  end's own echo path keeps the symbol it sent. Both tests run on the short
+  loop with seed 1 only.
+- The marker error tests set ``SEQ_EXPORT_TIMEOUT`` to 5,000, about 500
+  symbols after the other pairs reach DATA (seed 1). With the startup tests'
+  12,000, pairs that reached DATA left it again through the loss detector
+  1,500 to 2,200 symbols later (frames 14,417 to 15,142, slicer MSE about
+  -27 dB), trained again and failed the ERLE check with cause 2 at frames
+  21,506 and 21,835, in the design and the model alike. So a startup run
+  with more than about 1,500 DATA symbols does not hold DATA on the short
+  loop.
+- With ``b2b_marker_errors_end`` at the 12,000 timeout, the far end of the
+  pair that missed the marker (slave pair 1) left DATA through the loss
+  detector at frame 14,417, while the missing end still sent DATA symbols
+  from SWITCHOVER. In SILENCE it never saw ``SEQ_QUIET`` quiet symbols and
+  failed with cause 1 at frame 18,513, 1,925 frames before the missing end's
+  own export timeout (cause 4, frame 20,438). The startup specification
+  assumes that the far end stays in DATA until the silence and gives no rule
+  for this order. The design equals the model.
+- In the passing ``b2b_marker_errors_end`` run the far end left DATA 989
+  frames after the missing end entered FAIL, within 10 frames of the frame at
+  which it left DATA in the run above with the missing end still sending. So
+  that run does not show that the silence caused the loss. In
+  ``b2b_marker_errors_spread`` the far end stayed in DATA with the 12,000
+  timeout and left it 442 frames after the failure.
 - The back-to-back testbench compares pairs 0 and 1 of each chip with the
   fixed-point model, because the model holds four pairs. On pairs 2 and 3
   the reference is the bench's own floating-point equalizer on the design's
@@ -491,8 +519,8 @@ Top-level testbench
 - With no far end, a single instance checks ``HOLD_FAR``, ``FAR_ACK``,
   ``FAR_MARKER``, ``ACK_SENT``, the export counters and the rate load only
   at their reset values. The moves into SWITCHOVER and DATA by the
-  sequencer are reached only back to back, and a marker with more than 16
-  bit errors is checked only in the model's self-test.
+  sequencer are reached only back to back, and so are markers with 16 and 17
+  bit errors (``b2b_marker_errors_*``).
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter.
 - No APB read can complete in the cycle after a write, so the register
@@ -551,7 +579,8 @@ Design
   wrong) stays in SWITCHOVER until ``SEQ_EXPORT_TIMEOUT`` and then enters
   FAIL. There is one marker, and the failed pair needs a ``PAIR_CMD.RESET``
   to leave FAIL. The far end, already in DATA, leaves it through its loss
-  detector once the failed pair is silent.
+  detector once the failed pair is silent. ``b2b_marker_errors_*`` show this
+  with 17 bit errors, and that a marker with 16 is found.
 - One echo canceller is about 110,000 cells per pair (``make synth``), so
   the layout must run at reduced ``LANES``. The carry-save rows account for
   about 24,000 of them. The feedback equalizer is about 20,000 cells per

@@ -611,9 +611,9 @@ Timing loop                             Phase word wander bounded over the long 
                                         (``b2b_data_*``)
 Export handshake by the sequencer       The moves into SWITCHOVER and DATA by the sequencer on a
                                         single chip, with the testbench sending the far end's
-                                        export frames and marker at the ADC. A marker with more
-                                        than 16 bit errors is checked in the model's self-test
-                                        only until then.
+                                        export frames and marker at the ADC. Markers with 16
+                                        and 17 bit errors are checked back to back
+                                        (``b2b_marker_errors_*``) until then.
 ======================================= ===========================================================
 
 Measured ERLE
@@ -802,11 +802,11 @@ with no sampling offset).
 Sequencer bring-up
 ~~~~~~~~~~~~~~~~~~
 
-The startup tests (``b2b_startup``, ``b2b_l1_*`` and ``b2b_los_*``) run
-both chips through the sequencer. After the settings above, every pair gets
-the segment registers of the table below with ``MODE.MANUAL`` clear and a
-``COMMIT``, and then ``SEQ_CTRL.ENABLE`` is written on all eight pairs in
-one frame. NEXT is off unless you add ``+NEXT``.
+The startup tests (``b2b_startup``, ``b2b_l1_*``, ``b2b_los_*`` and
+``b2b_marker_errors_*``) run both chips through the sequencer. After the
+settings above, every pair gets the segment registers of the table below
+with ``MODE.MANUAL`` clear and a ``COMMIT``, and then ``SEQ_CTRL.ENABLE`` is
+written on all eight pairs in one frame. NEXT is off unless you add ``+NEXT``.
 
 =========================== ================ =============================================
 Register                    Value            Reason
@@ -818,7 +818,8 @@ Register                    Value            Reason
 ``SEQ_SEG5``                2,000
 ``SEQ_GUARD``               64
 ``SEQ_SILENCE_TIMEOUT``     4,096
-``SEQ_EXPORT_TIMEOUT``      12,000
+``SEQ_EXPORT_TIMEOUT``      12,000           5,000 in the marker error tests, about 500
+                                             symbols after the other pairs reach DATA
 ``SEQ_ERLE_MIN``            1                The monitors' ratio after 3,000 training
                                              symbols is below 10 (see the known issues)
 ``SEQ_MSE_MAX``             0x04000000       -12 dB, above the -14 to -21 dB that the
@@ -872,6 +873,39 @@ many were, at the lag of the agreement report, and fails if none was.
 the marker, and ``+LATE`` with ``+LATE_BY`` lengthens one chip's
 ``SEQ_SEG5`` to change the order of arrival.
 
+The marker error tests invert whole far-end symbols on the wire instead, so
+that you choose the exact bit errors. The shaper forms (h x + 2^9) >> 10
+with x = +-2^10 for a 2-PAM symbol, so inverting symbol m moves sample p of
+symbol m + k (k = 0 to 23) by exactly -2 s h[4k + p], where s is the sign of
+the symbol sent. The testbench adds the channel response of
+these changes to the far-end part of every ADC sample at the receiving end
+(``dv/b2b/mz_b2b_flip.c``), while the far end's own echo path keeps the
+symbol it sent. The first read of the far end's DAC FIFO (symbol 1, phase 0,
+after the start in frame 1) gives the nominal cycle of each sample, so the
+flips hold for the first run after the global reset with no DAC underflow.
+
+The training descrambler turns a wrong symbol at marker bit b into errors at
+bits b, b + k and b + 15, where k is 14 when the far end is the master and 11
+when it is the slave, and errors past bit 127 are not tested by the
+detector. Pair 0 of the receiving chip gets 16 bit errors and pair 1 gets 17:
+
+=========== ============================== ======================================
+Placement   Symbols inverted               Bit errors
+=========== ============================== ======================================
+Spread      4, 28, 52, 76, 100 and 120     3 from each of the first five, 1 from
+            (pair 0), 113 instead of 120   120 (pair 0) or 2 from 113 (pair 1)
+            (pair 1)
+End         Solved from the last bit up    Exactly the last 16 (pair 0) or 17
+            for the errors wanted          (pair 1) bits of the marker
+=========== ============================== ======================================
+
+The test keeps the model receiver's decision of every far-end symbol at the
+lag of the agreement report, descrambles the marker from them and fails
+unless exactly the inverted symbols were decided wrongly and the marker
+carries the planned errors. ``+FLIP_TO`` names the receiving chip,
+``+FLIP_AT`` the placement (``spread`` or ``end``) and ``+EXPORT_TIMEOUT``
+changes the timeout for a run by hand.
+
 Tests
 ~~~~~
 
@@ -921,6 +955,25 @@ Test                      What it checks
                           bad.
 ``b2b_l1_marker_to_*``    As ``b2b_startup`` with 12 bit errors in the marker on
                           the way to one chip
+``b2b_marker_errors_*``   Startup as ``b2b_startup`` with the far end's marker
+                          inverted on the way to the slave, spread (``_spread``), or
+                          to the master, in its last bits (``_end``). Pair 0, with
+                          16 bit errors, must find it (``FAR_MARKER`` and
+                          ``SEQ_STATUS.RX_DATA`` set) and reach DATA with the model.
+                          Pair 1, with 17, must stay in SWITCHOVER with
+                          ``FAR_MARKER`` and ``RX_DATA`` clear, and enter FAIL
+                          exactly ``SEQ_EXPORT_TIMEOUT`` frames after its entry into
+                          DFE_EXPORT, with ``IRQ_STATUS.FAIL`` clear in slot 44
+                          before and set in slot 0 of the first FAIL frame,
+                          ``irq_o`` low in slot 0 and high in slot 1, and
+                          ``FAIL_CAUSE`` 4. Its far end must leave DATA for
+                          SILENCE with ``CNT_SIGNAL_LOST`` 1 and
+                          ``IRQ_STATUS.SIGNAL_LOST`` set. ``PAIR_CMD.RESET`` must
+                          then clear the cause and the flags, and the master end of
+                          pair 1 must reach ECHO_TRAIN again. The pair that missed
+                          the marker decodes no beat, every other pair of pairs 0
+                          and 1 at least 300, all equal to the model's decoder, and
+                          no other pair enters FAIL.
 ``b2b_l1_*_late``         The first export frame dropped on the way to one chip,
                           with the other chip's ``SEQ_SEG5`` 1,500 symbols longer,
                           so that the frames of the two ends arrive in the other
@@ -979,8 +1032,9 @@ symbols of each end's final echo training against the model's, within
 that it ran to the end, took 160 s on one core. To run one by hand, use the simulator script of
 ``tools/`` with the file lists ``rtl/mz_rtl.f``, ``rtl/mz_sim_models.f``,
 ``rtl/mz_checkers.f`` and ``dv/b2b/tb.f``, the C sources
-``dv/model/mz_model.c``, ``dv/b2b/mz_b2b_channel.c`` and
-``dv/b2b/mz_b2b_float.c``, and the top ``mz_b2b_tb``.
+``dv/model/mz_model.c``, ``dv/b2b/mz_b2b_channel.c``,
+``dv/b2b/mz_b2b_float.c`` and ``dv/b2b/mz_b2b_flip.c``, and the top
+``mz_b2b_tb``.
 
 Lengths
 ~~~~~~~
