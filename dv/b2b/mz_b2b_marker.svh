@@ -43,6 +43,7 @@ class mz_b2b_marker extends mz_b2b_startup;
   bit sent[B2B_FLIP_PAIRS][longint unsigned];
   bit marker_done[B2B_FLIP_PAIRS];
   longint unsigned marker_decided_frame[B2B_FLIP_PAIRS];
+  longint tx_data_first[B2B_FLIP_PAIRS] = '{-1, -1};
   int seen_errors[B2B_FLIP_PAIRS];
   int wrong_symbols[B2B_FLIP_PAIRS];
   int unplanned_symbols[B2B_FLIP_PAIRS];
@@ -176,6 +177,11 @@ class mz_b2b_marker extends mz_b2b_startup;
       end
     end
 
+    // First DATA symbol of this end's own transmitter
+    if (own.model_tx_data != 0 && tx_data_first[p] < 0 && !own.in_pair_reset) begin
+      tx_data_first[p] = longint'(next_frame);
+    end
+
     // The decision of symbol n is of far-end symbol n - lag
     if (own.decision_lag < 0 || own.in_pair_reset || marker_done[p] ||
         n <= longint'(own.decision_lag) + 1) begin
@@ -289,9 +295,13 @@ class mz_b2b_marker extends mz_b2b_startup;
     return marker_done[0] && marker_done[1];
   endfunction
 
-  // The pair that found its marker
+  // The pair that found its marker. Its receiver is in data mode from the
+  // symbol after the marker's last, so with its transmitter already sending
+  // DATA symbols the sequencer moves at the boundary after that symbol.
   task check_found();
     mz_b2b_end own = env.ends[flip_to][0];
+    longint unsigned last = marker_decided_frame[0];
+    longint unsigned entry = own.transition_frames[$];
     logic [31:0] data;
     read_ok(flip_to, pair_addr(0, REG_EXPORT_STATUS), data);
     check(data[2], $sformatf("%s: EXPORT_STATUS 0x%03h, FAR_MARKER clear", own.label, data));
@@ -299,12 +309,21 @@ class mz_b2b_marker extends mz_b2b_startup;
     check(data[7] && data[10:8] == 0, $sformatf(
           "%s: SEQ_STATUS 0x%03h, expected RX_DATA and no FAIL_CAUSE", own.label, data));
     tb_info($sformatf(
-            "%s: marker decided by symbol %0d, model receiver in data mode from frame %0d, DATA from frame %0d",
+            "%s: DATA symbols sent from symbol %0d, marker's last symbol decided in symbol %0d, DATA from frame %0d",
             own.label,
-            marker_decided_frame[0],
-            own.data_frame,
-            own.transition_frames[$]
+            tx_data_first[0],
+            last,
+            entry
             ));
+    if (tx_data_first[0] >= 0 && tx_data_first[0] <= longint'(last)) begin
+      check(entry == last + 2, $sformatf(
+            "%s: DATA from frame %0d, expected frame %0d", own.label, entry, last + 2));
+    end else begin
+      tb_info($sformatf(
+              "%s: the receiver was ready before the transmitter, so the move is left to the comparison with the model",
+              own.label
+              ));
+    end
   endtask
 
   // The pair that missed it, waiting in SWITCHOVER
