@@ -287,8 +287,16 @@ Link and back-to-back testbench
   frames after the missing end entered FAIL, within 10 frames of the frame at
   which it left DATA in the run above with the missing end still sending. So
   that run does not show that the silence caused the loss. In
-  ``b2b_marker_errors_spread`` the far end stayed in DATA with the 12,000
-  timeout and left it 442 frames after the failure.
+  ``b2b_marker_errors_spread`` the far end stayed in DATA until the failure
+  with either timeout, and left it 434 (12,000) and 442 (5,000) frames
+  after it.
+- A pair reset clears the model's receive state to zero, so its receive
+  DATA index reads 0 instead of -1 until the model's first receive call
+  after the reset. The back-to-back testbench takes this as data mode for
+  the frames of the reset (printed as "model receiver in data mode" right
+  after the reset in the loss and marker error tests). The design and the
+  model are compared as before, but the testbench's own floating-point
+  chain sees those frames in data mode.
 - The back-to-back testbench compares pairs 0 and 1 of each chip with the
   fixed-point model, because the model holds four pairs. On pairs 2 and 3
   the reference is the bench's own floating-point equalizer on the design's

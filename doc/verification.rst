@@ -959,7 +959,9 @@ Test                      What it checks
                           inverted on the way to the slave, spread (``_spread``), or
                           to the master, in its last bits (``_end``). Pair 0, with
                           16 bit errors, must find it (``FAR_MARKER`` and
-                          ``SEQ_STATUS.RX_DATA`` set) and reach DATA with the model.
+                          ``SEQ_STATUS.RX_DATA`` set) and, with its transmitter
+                          already sending DATA symbols, enter DATA two frames after
+                          the frame that decides the marker's last symbol.
                           Pair 1, with 17, must stay in SWITCHOVER with
                           ``FAR_MARKER`` and ``RX_DATA`` clear, and enter FAIL
                           exactly ``SEQ_EXPORT_TIMEOUT`` frames after its entry into

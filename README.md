@@ -85,11 +85,13 @@ What is built and tested:
 
 Back to back, both chips train from IDLE through the export handshake to
 DATA on the short loop in step with the model, also with a lost export
-frame or marker and with one chip started late, a rate change at one DATA
-index keeps every decoded beat equal to the model's, and one pair can
-change rate, swap its shaper bank or be reset while the others stay in
-DATA. On every loop the design equals the fixed-point model in every
-compared value and the model's decoder in every beat. The link carries data
+frame or marker and with one chip started late. A marker with 16 bit errors
+is found, and with 17 bit errors the pair misses it, fails at the export
+timeout and stays in FAIL until a pair reset, as in the model. A rate
+change at one DATA index keeps every decoded beat equal to the model's,
+and one pair can change rate, swap its shaper bank or be reset while the
+others stay in DATA. On every loop the design equals the fixed-point model
+in every compared value and the model's decoder in every beat. The link carries data
 at 3 bits per symbol on the short loop only: the medium and long loops do
 not keep a good sampling phase, and 5 and 6 bits need a more accurate
 precoder than the receiver gives. `doc/known_issues.rst`
