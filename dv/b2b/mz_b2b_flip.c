@@ -3,6 +3,11 @@
 #include <stdlib.h>
 #include <string.h>
 
+/* Keep C linkage where a C++ compiler builds this file for the DPI */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define CHIPS 2
 #define PAIRS 4
 #define TABLE_STEPS (400 * 256)
@@ -124,3 +129,7 @@ long long mz_b2b_flip_far(int chip, int pair, long long nominal_cycle, long long
 int mz_b2b_flip_errors(void) {
   return flip_errors;
 }
+
+#ifdef __cplusplus
+}
+#endif
