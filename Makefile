@@ -213,8 +213,9 @@ link:
 	@$(call COUNT_RUNS,$(BUILD)/test/link)
 
 # Line, branch and cover-point coverage of the RTL with Verilator, on the tests of
-# dv/tests/coverage.list. Any failed run, missing data, figure under target or
-# cover point never hit (unless listed as known) fails the target.
+# dv/tests/coverage.list, the benches side by side. Any failed run, missing data,
+# figure under target or cover point never hit (unless listed as known) fails the
+# target.
 COVERAGE := $(BUILD)/coverage
 COVERAGE_LIST := dv/tests/coverage.list
 COVERAGE_BENCHES = $(sort $(shell $(TEST_LIST) $(COVERAGE_LIST) | awk '{ print $$1 }'))
@@ -225,9 +226,13 @@ coverage:
 	@rm -rf $(COVERAGE)
 	@mkdir -p $(COVERAGE)
 	@test -n "$(COVERAGE_BENCHES)" || { echo "coverage: FAIL no tests in $(COVERAGE_LIST)"; exit 1; }
-	@status=0; \
+	@for bench in $(COVERAGE_BENCHES); do \
+	  { $(MAKE) --no-print-directory coverage-$$bench; echo $$? > $(COVERAGE)/$$bench.status; } & \
+	done; \
+	wait; \
+	status=0; \
 	for bench in $(COVERAGE_BENCHES); do \
-	  $(MAKE) --no-print-directory coverage-$$bench || status=1; \
+	  [ "$$(cat $(COVERAGE)/$$bench.status 2> /dev/null)" = 0 ] || { echo "coverage: $$bench failed"; status=1; }; \
 	done; \
 	echo "coverage: merging $(COVERAGE_BENCHES)"; \
 	python3 dv/mz_coverage_report.py --exclusions $(COVERAGE_EXCLUSIONS) --known $(KNOWN_UNCOVERED) \

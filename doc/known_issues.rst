@@ -180,28 +180,7 @@ hour                            8 cores                   clone with the steps s
                                                           to 126 minutes, close to or above
                                                           CI's 2-hour limit. See Proofs and
                                                           mutants below.
-Every cover point hit           93 of 98, the rest listed ``make coverage`` (97.5 % of
-                                under Cover points not    lines and 97.1 % of branches, both
-                                reached                   above their 90 % target)
 =============================== ========================= ===================================
-
-Cover points not reached
-------------------------
-
-These cover points are hit by no run of ``make coverage`` and are listed in
-``dv/tests/known_uncovered.list``, so the target reports them without
-failing.
-
-======================================== ==================================================
-Cover point                              Reason
-======================================== ==================================================
-``seq_cover.c_dfe_export_switchover``,   The export handshake and the moves around it are
-``seq_cover.c_switchover_data``,         reached only back to back (``b2b_startup``), and
-``seq_cover.c_far_train_duplex_train``,  the coverage set leaves out the back-to-back tests.
-``seq_checker.c_export``,                A single chip has no far end, and
-``seq_checker.c_data``                   ``seq_slave_onset`` stops in the slave's second
-                                         FAR_TRAIN.
-======================================== ==================================================
 
 Weaknesses found
 ----------------

@@ -1496,8 +1496,9 @@ Coverage
 user coverage, runs the tests of ``dv/tests/coverage.list``, merges the data
 of every run and writes ``build/coverage/report.txt``. The report gives the
 figures, the hits of every cover point with the runs that reached it, and
-every missed line and branch. ``make coverage-top``, ``make coverage-ec`` and
-``make coverage-viterbi`` run one testbench's share without the checks.
+every missed line and branch. The testbenches are built and run side by side.
+``make coverage-top``, ``make coverage-ec``, ``make coverage-viterbi`` and
+``make coverage-b2b`` run one testbench's share without the checks.
 ``make ci`` runs ``coverage`` beside ``test`` (section Continuous
 integration).
 
@@ -1524,7 +1525,11 @@ known issue.
 Test set
 ~~~~~~~~
 
-Coverage runs the unit testbenches and most of the top-level tests once.
+Coverage runs the unit testbenches, most of the top-level tests and one
+back-to-back test once. ``tx_pam_all`` and ``rx_decision_echo`` run 1,000
+symbols per rate and 1,000 DATA symbols (``+SYMBOLS=1000``) in place of
+2,500 and 3,000, because their full runs took close to the time limit with
+coverage on a loaded machine.
 Each left-out run either repeats the logic of a shorter one or needs what
 the CI budget of about half an hour cannot give.
 
@@ -1544,9 +1549,10 @@ Top level         The first seed of every other test, and                   ``ec
 Echo canceller    The first seed of every test but ``ec_random_lanes4``     ``ec_random_lanes4`` needs a second build at
                                                                             ``LANES`` 4
 Viterbi decoder   The first seed of every test
-Back to back      None                                                      Each run takes minutes. The moves of the
-                                                                            export handshake are therefore listed as
-                                                                            not reached.
+Back to back      ``b2b_startup``, which alone reaches the export           The other back-to-back tests run the same
+                  handshake, SWITCHOVER and DATA through the sequencer      logic for longer, and each run takes about
+                                                                            16 minutes of processor time in Verilator
+                                                                            with coverage
 ================= ========================================================= ===========================================
 
 The figures below were measured by ``make coverage JOBS=3`` on a shared
@@ -1562,7 +1568,12 @@ Testbench         Build          Runs                       Run time
 Top level         177 s          30, all passed             403 s
 Echo canceller    24 s           4, all passed              4 s
 Viterbi decoder   39 s           5, all passed              10 s
+Back to back      519 s          1, passed                  965 s
 ================= ============== ========================== ===============
+
+The back-to-back row was measured later by ``make coverage-b2b`` alone, on
+the same kind of loaded machine. With ``b2b_startup`` in the set every cover
+point of the test plan is hit.
 
 Results
 ~~~~~~~
