@@ -53,9 +53,11 @@ not exist yet.
        a moving phase outruns the tracking canceller, and the ADC FIFO margin
        runs out.
      - serious
-     - With loop timing, a slave chip's PLL follows the recovered timing of
-       one pair. A frequency offset is outside the operating conditions.
-     - None: the testbench runs both ends from one clock.
+     - With loop timing, a slave chip's PLL follows the phase word of its
+       reference pair, and the slave tracks an offset of up to 100 ppm.
+     - b2b_freq_plus100 and b2b_freq_minus100: the short loop at 3 bits with
+       the slave's clock 100 ppm fast and slow, through the PLL model of the
+       back-to-back testbench.
    * - One export frame lost: an end switches after the other's acknowledged
        frame, its only acknowledged frame is lost, and the other end never
        leaves DFE_EXPORT.
@@ -272,14 +274,14 @@ not exist yet.
        locked, because each pair followed the far end's slip on its own phase
        word.
      - serious
-     - Partly fixed. The reference is ``REF_PAIR`` while usable, otherwise the
+     - Fixed. The reference is ``REF_PAIR`` while usable, otherwise the
        candidate whose loop has run longest, and it moves in any state, not
-       only in DATA. Not built yet: the PLL following the reference pair's
-       phase word, the other pairs' integrators held, and the bench's clock
-       offset.
-     - ref_move_order and pll_ref_failover for the move rule. Planned: 100
-       and -100 ppm back to back, with the preferred reference started last
-       and held in reset
+       only in DATA. The PLL follows the reference pair's phase word, and only
+       the reference pair runs its loop integrator.
+     - ref_move_order and pll_ref_failover for the move rule.
+       b2b_freq_plus100 and b2b_freq_minus100 at 100 and -100 ppm back to
+       back, b2b_freq_ref_late with the preferred reference started last and
+       b2b_freq_ref_reset with it held in reset
    * - A slave pair reset in DATA and restarted late takes the master's final
        ECHO_TRAIN as its onset, and a one-way dropout lets the slave take
        running DATA as an onset.

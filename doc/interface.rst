@@ -116,11 +116,27 @@ running.
 
 Timing reference. On a slave chip the external PLL derives ``clk_i`` and
 every converter clock from the phase word of one pair, shown on
-``pll_ref_pair_o``. While ``pll_ref_hold_o`` is high the PLL must hold its
-present frequency and ignore every phase word. When ``pll_ref_pair_o``
-changes, the PLL must take the new pair's phase word as its reference from
-its present value, so that the change causes no phase step. The rules for
-moving the reference are given under the ``CHIP_CTRL`` register.
+``pll_ref_pair_o``. The chip assumes the following of the PLL:
+
+- While ``pll_ref_hold_o`` is low, its frequency follows the reference
+  pair's phase word. A word that keeps increasing lowers the frequency until
+  the word stops moving, so the word's level sets the frequency.
+- While ``pll_ref_hold_o`` is high, it holds its present frequency and
+  ignores every phase word.
+- When ``pll_ref_pair_o`` changes or ``pll_ref_hold_o`` falls, it takes the
+  reference word from its present value, so that neither its phase nor its
+  frequency steps.
+- Its bandwidth is well below that of the timing loop. The design is
+  verified with the first-order PLL of the receiver specification, section
+  Clock offset back to back, whose time constant is 1,024 symbols.
+- Every pair, the reference included, samples its ADC at the PLL's instant
+  plus its own phase word, and every DAC sample leaves at the PLL's instant.
+
+Only the reference pair runs its loop integrator (receiver specification,
+section Timing recovery). The slave must track an offset between the two
+ends' clocks of up to 100 ppm. A master chip runs from its own clock, and
+``pll_ref_pair_o`` shows ``REF_PAIR`` there. The rules for moving the
+reference are given under the ``CHIP_CTRL`` register.
 
 Payload ports
 ~~~~~~~~~~~~~

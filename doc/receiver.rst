@@ -132,8 +132,10 @@ proportional-integral loop:
    I(n) = \mathrm{sat}_{32}\left(I(n-1) + m(n)\, 2^{K_I}\right), \qquad
    \Theta(n) = \left(\Theta(n-1) + m(n)\, 2^{K_P} + I(n)\right) \;\mathrm{mod}\; 2^{32}
 
-K_P and K_I are ``RX_TIMING.KP`` and ``RX_TIMING.KI`` (0 to 16). With
-``RX_TIMING.I_EN`` clear, I stays zero. ``pll_phase_o`` shows bits 31:16 of
+K_P and K_I are ``RX_TIMING.KP`` and ``RX_TIMING.KI`` (0 to 16). The
+integrator runs only on the timing reference pair, the pair shown on
+``pll_ref_pair_o``, and only with ``RX_TIMING.I_EN`` set. On every other
+pair I stays zero. ``pll_phase_o`` shows bits 31:16 of
 Theta(n) from slot 45 of frame n. When the pulse's precursor is larger than
 its postcursor, the samples are late, m is negative on average, and Theta
 falls, which moves the sampling instant earlier.
@@ -142,14 +144,88 @@ The loop runs only while the far end transmits. It holds Theta and I in
 ECHO_TRAIN and during segment guards, and clears both in IDLE, SILENCE and
 FAIL and at reset.
 
-The loop takes the state and the guard as they stand in slot 43 of frame n.
-While the loop runs with ``I_EN`` clear, I(n) is zero, so I returns to zero
-at the first running symbol after ``I_EN`` is cleared. While the loop holds,
-I keeps its value whatever ``I_EN`` is. ``RX_PHASE`` and ``RX_TIMING_INT``
-show Theta(n) and I(n) from slot 44.
+The loop takes the state and the guard as they stand in slot 43 of frame n,
+and ``I_EN`` and ``pll_ref_pair_o`` as they stand in slot 42. While the loop
+runs with ``I_EN`` clear or on a pair that is not the reference, I(n) is
+zero, so I returns to zero at the first running symbol after ``I_EN`` is
+cleared or the reference moves away from the pair. While the loop holds, I
+keeps its value whatever ``I_EN`` and the reference are. ``RX_PHASE`` and
+``RX_TIMING_INT`` show Theta(n) and I(n) from slot 44.
 
 The detector multiplies y(n) and a(n) in the slot in which they arrive
 (slot 40), so the decision unit must drive them straight from flops.
+
+Loop timing
+~~~~~~~~~~~
+
+A slave chip transmits and samples with the clock of its external PLL, which
+follows the phase word of the reference pair (see the interface
+specification, section Converter ports). Every pair samples at the PLL's
+instant plus its own phase word. The reference pair's loop recovers the far
+end's frequency, and the PLL carries it to every pair of the chip and to its
+transmitter, so the master receives the slave at its own frequency. The slave
+must track a frequency offset between the two ends' clocks of up to 100 ppm.
+
+A pair that is not the reference keeps I at zero, rather than at its last
+value, because I is added to Theta at every running symbol. A held I would
+keep moving the pair's phase at a rate that the PLL already supplies, and
+the pair would follow the offset twice. With I at zero such a pair's loop
+is first order and follows the PLL's residual phase movement through Theta
+alone. On a master chip only ``REF_PAIR`` runs its integrator. The slave
+transmits at the master's frequency, so there the integrator only removes
+the residual error of the slave's PLL.
+
+A move of the reference changes no phase word in a step. Theta takes I as a
+step at each symbol, so clearing I on the former reference and starting it
+from zero on the new one change only the rate of each Theta. Once the PLL
+has locked, the reference's I settles near zero, because the PLL, not I,
+holds the offset. The PLL takes the new word from its present value and
+keeps its frequency across the move.
+
+Note that a pair that becomes the reference as soon as its loop starts, such
+as ``REF_PAIR`` returning at its first FAR_TRAIN boundary, drives the PLL
+with its acquisition. The PLL then moves the whole chip, its other pairs and
+its transmitter included, by the new pair's lock phase, at the PLL's rate.
+
+Clock offset back to back
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The back-to-back testbench runs both chips on one simulation clock and
+models their clocks in the channel. Every event of the master chip in cycle
+c takes place at c T_c, with T_c the nominal cycle of 1/48 symbol. An event
+of the slave chip in cycle c takes place at
+
+.. math::
+
+   t(c) = \frac{c\, T_c}{1 + \rho} + \frac{T}{65536}\, \phi(c)
+
+where rho is the slave's offset (``+PPM=100`` gives rho = 10^-4, the slave
+fast) and phi is the PLL's phase in phase-word units. Each DAC sample of the
+slave leaves at t(c) of its strobe's nominal cycle. Each ADC sample of slave
+pair p is taken at t(c) plus the pair's own delay and its phase word, as on
+the master.
+
+The PLL is first order. In slot 46 of every frame it takes the word of the
+pair on ``pll_ref_pair_o`` and, while ``pll_ref_hold_o`` is low, adds the
+word's change since the last frame, wrapped into [-32768, 32768), to its
+error E. Phi then advances by E 2^-10 per symbol, spread evenly over the
+cycles of the next frame. While hold is high, E and so the frequency stay as
+they are. When the reference changes or hold falls, the next change is taken
+from the new word's present value, so neither the phase nor the frequency
+steps.
+
+============================ =============================================
+Quantity                     Value
+============================ =============================================
+PLL gain                     2^-10 per symbol (time constant 1,024 symbols,
+                             bandwidth 311 Hz at 2.0 Mbaud)
+Offset range tested          -100 and +100 ppm
+Error E at 100 ppm, locked   6,711 words (0.10 symbol)
+============================ =============================================
+
+The PLL runs in every back-to-back test, with the offset at zero unless a
+test sets one. The fixed-point model receives the same ADC samples as the
+design, so every value is still compared with it.
 
 Detector study
 ~~~~~~~~~~~~~~
