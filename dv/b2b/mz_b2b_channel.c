@@ -1,4 +1,5 @@
 /* Back-to-back loop channel */
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -16,6 +17,11 @@
 #define TABLE_NEXT 2
 #define TABLES (TABLE_NEXT + PAIRS * PAIRS)
 #define LINE_MAX 128
+#define UNITS_PER_WORD 3
+#define CYCLES_PER_SYMBOL 48
+#define WORD_RANGE 65536
+#define PLL_SHIFT 10
+#define CAUSAL_STEPS 512
 
 typedef struct {
   int loaded;
@@ -27,11 +33,26 @@ typedef struct {
   long long count;
   long long gaps;
   int value[HISTORY];
+  long long time[HISTORY];
 } source_t;
+
+/* A chip's clock: its offset, and the PLL's phase in words from cycle0 on */
+typedef struct {
+  double ppm;
+  int following;
+  int ref_pair;
+  int word;
+  double error;
+  double phase0;
+  double rate;
+  long long cycle0;
+} chip_clock_t;
 
 static table_t tables[TABLES];
 static source_t sources[CHIPS][PAIRS];
+static chip_clock_t clocks[CHIPS];
 static int channel_errors;
+static long long causal_misses;
 
 static table_t *table_of(int id) {
   if (id < 0 || id >= TABLES) {
@@ -88,8 +109,88 @@ int mz_b2b_table_peak_before(int id, int step) {
   return peak;
 }
 
+/* Clear the samples and the PLLs, and keep each chip's offset */
 void mz_b2b_channel_reset(void) {
   memset(sources, 0, sizeof sources);
+  for (int c = 0; c < CHIPS; c++) {
+    double ppm = clocks[c].ppm;
+    memset(&clocks[c], 0, sizeof clocks[c]);
+    clocks[c].ppm = ppm;
+  }
+  causal_misses = 0;
+}
+
+static chip_clock_t *clock_of(int chip) {
+  if (chip < 0 || chip >= CHIPS) {
+    fprintf(stderr, "mz_b2b_channel: no chip %d\n", chip);
+    channel_errors++;
+    return NULL;
+  }
+  return &clocks[chip];
+}
+
+/* Offset of a chip's free-running clock against the master's, in ppm */
+void mz_b2b_clock_offset(int chip, double ppm) {
+  chip_clock_t *clock = clock_of(chip);
+  if (clock != NULL) clock->ppm = ppm;
+}
+
+static double pll_phase(const chip_clock_t *clock, long long cycle) {
+  return clock->phase0 + clock->rate * (double)(cycle - clock->cycle0);
+}
+
+/* Time of a chip's cycle in units of T / 196608 */
+static long long clock_time(int chip, long long cycle) {
+  const chip_clock_t *clock = &clocks[chip];
+  double nominal = (double)cycle * UNITS_PER_CYCLE;
+  return llround(nominal / (1.0 + clock->ppm * 1e-6) +
+                 UNITS_PER_WORD * pll_phase(clock, cycle));
+}
+
+/*
+ * PLL step in slot 46 of a frame, with the reference pair's word and the hold.
+ * Words move the error only while the PLL follows the same pair, so a change
+ * of reference or a hold takes the next word as the new starting point.
+ */
+void mz_b2b_pll_frame(int chip, long long cycle, int ref_pair, int word, int hold) {
+  chip_clock_t *clock = clock_of(chip);
+  int change;
+  if (clock == NULL) return;
+
+  /* Fold the phase so far into the new start */
+  clock->phase0 = pll_phase(clock, cycle);
+  clock->cycle0 = cycle;
+
+  /* Add the wrapped change of the word to the error */
+  if (hold) {
+    clock->following = 0;
+  } else if (!clock->following || ref_pair != clock->ref_pair) {
+    clock->following = 1;
+  } else {
+    change = (word - clock->word) & (WORD_RANGE - 1);
+    if (change >= WORD_RANGE / 2) change -= WORD_RANGE;
+    clock->error += change;
+  }
+  clock->ref_pair = ref_pair;
+  clock->word = word;
+
+  /* Spread E 2^-10 words per symbol over the cycles */
+  clock->rate = clock->error / (double)(1 << PLL_SHIFT) / CYCLES_PER_SYMBOL;
+}
+
+double mz_b2b_pll_error(int chip) {
+  chip_clock_t *clock = clock_of(chip);
+  return clock == NULL ? 0.0 : clock->error;
+}
+
+/* Time of a chip's cycle against the master's clock, in words */
+double mz_b2b_clock_shift(int chip, long long cycle) {
+  if (clock_of(chip) == NULL) return 0.0;
+  return (double)(clock_time(chip, cycle) - cycle * UNITS_PER_CYCLE) / UNITS_PER_WORD;
+}
+
+long long mz_b2b_causal_misses(void) {
+  return causal_misses;
 }
 
 /* DAC sample shown after a strobe whose nominal cycle is given */
@@ -101,6 +202,7 @@ void mz_b2b_dac(int chip, int pair, long long nominal_cycle, int value) {
     source->gaps++;
   }
   source->value[source->count % HISTORY] = value;
+  source->time[source->count % HISTORY] = clock_time(chip, nominal_cycle);
   source->count++;
 }
 
@@ -113,22 +215,22 @@ static long long convolve(const source_t *source, const table_t *table, long lon
   long long newest = source->count - 1;
   long long sum = 0;
   long long distance;
-  long long step;
   long long m;
 
   if (source->count == 0 || !table->loaded) return 0;
 
+  /* Count a time whose next sample, not yet shown, would reach the response */
+  distance = t - source->time[newest % HISTORY] - DAC_PERIOD * UNITS_PER_CYCLE;
+  if (distance >= (long long)CAUSAL_STEPS * UNITS_PER_STEP) causal_misses++;
+
   /* Skip samples that start after t, where the tables are zero */
-  distance = t - (source->first_cycle + DAC_PERIOD * newest) * UNITS_PER_CYCLE;
-  while (distance < 0 && newest >= 0) {
-    newest--;
-    distance += DAC_PERIOD * UNITS_PER_CYCLE;
-  }
-  step = (distance + UNITS_PER_STEP / 2) / UNITS_PER_STEP;
   for (m = newest; m >= 0 && m > source->count - HISTORY; m--) {
+    long long step;
+    distance = t - source->time[m % HISTORY];
+    if (distance < 0) continue;
+    step = (distance + UNITS_PER_STEP / 2) / UNITS_PER_STEP;
     if (step >= TABLE_STEPS) break;
     sum += (long long)table->taps[step] * source->value[m % HISTORY];
-    step += STEPS_PER_DAC;
   }
   return sum;
 }
@@ -141,10 +243,14 @@ static long long convolve(const source_t *source, const table_t *table, long lon
  */
 void mz_b2b_adc(int chip, int pair, long long nominal_cycle, long long offset, int with_next,
                 long long *echo, long long *far, long long *next) {
-  long long t = nominal_cycle * UNITS_PER_CYCLE + offset;
+  long long t;
+  *echo = 0;
+  *far = 0;
+  *next = 0;
+  if (clock_of(chip) == NULL) return;
+  t = clock_time(chip, nominal_cycle) + offset;
   *echo = convolve(&sources[chip][pair], &tables[TABLE_ECHO], t);
   *far = convolve(&sources[1 - chip][pair], &tables[TABLE_CHANNEL], t);
-  *next = 0;
   if (!with_next) return;
   for (int q = 0; q < PAIRS; q++) {
     if (q == pair) continue;

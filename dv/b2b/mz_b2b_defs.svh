@@ -17,6 +17,9 @@ localparam int B2B_NOISE_SD = 32;
 localparam real B2B_TABLE_ONE = 4194304.0;
 localparam int B2B_DAC_PERIOD = 12;
 localparam int B2B_ADC_PERIOD = 24;
+localparam int B2B_SLAVE = 1;
+// The PLL takes the reference word once it shows, from slot 45
+localparam int B2B_PLL_SLOT = 46;
 
 // Receive side formats
 localparam real B2B_SLICER_ONE = 32768.0;
@@ -105,6 +108,23 @@ import "DPI-C" function void mz_b2b_adc(
   output longint next
 );
 import "DPI-C" function int mz_b2b_channel_errors();
+import "DPI-C" function void mz_b2b_clock_offset(
+  input int  chip,
+  input real ppm
+);
+import "DPI-C" function void mz_b2b_pll_frame(
+  input int     chip,
+  input longint cycle,
+  input int     ref_pair,
+  input int     word,
+  input int     hold
+);
+import "DPI-C" function real mz_b2b_pll_error(input int chip);
+import "DPI-C" function real mz_b2b_clock_shift(
+  input int     chip,
+  input longint cycle
+);
+import "DPI-C" function longint mz_b2b_causal_misses();
 
 // Floating-point equalizer
 import "DPI-C" function void mz_b2b_float_reset(

@@ -155,6 +155,8 @@ class mz_b2b_end;
   real power_windows[$];
   int power_window = 500;
   bit phase_on;
+  // On pll_ref_pair_o in slot 42 of this frame
+  bit loop_ref;
   int phases[$];
 
   // Payload: beats sent by this end, received, and expected from the decoder

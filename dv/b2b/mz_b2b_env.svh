@@ -26,12 +26,19 @@ class mz_b2b_env;
   longint unsigned adc_samples;
   longint unsigned adc_saturated;
 
+  // Slave clock offset, and the reference word as the slave's PLL took it
+  real ppm;
+  int pll_ref[$];
+  int pll_word[$];
+  bit pll_hold[$];
+  longint unsigned pll_first_frame;
+
   // Receive sink control
   bit rx_hold[B2B_CHIPS][TB_PAIRS];
 
   function new(virtual mz_tb_if master_if, virtual mz_tb_if slave_if, int unsigned seed);
-    vif[0]   = master_if;
-    vif[1]   = slave_if;
+    vif[0] = master_if;
+    vif[1] = slave_if;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       apb[c] = new(vif[c]);
       apb[c].max_gap = 1;
@@ -44,6 +51,11 @@ class mz_b2b_env;
         ends[c][p].tau = longint'($urandom_range(B2B_UNITS_PER_SYMBOL / 2 - 1, 0));
       end
     end
+    ppm = 0.0;
+    void'($value$plusargs("PPM=%f", ppm));
+    mz_b2b_clock_offset(0, 0.0);
+    mz_b2b_clock_offset(B2B_SLAVE, ppm);
+    if (ppm != 0.0) tb_info($sformatf("slave clock offset %+.1f ppm", ppm));
   endfunction
 
   // Inputs at the falling edge
@@ -116,6 +128,18 @@ class mz_b2b_env;
       for (int p = 0; p < TB_PAIRS; p++) sample_pair(c, p);
       for (int p = 0; p < TB_PAIRS; p++) payload[c].sample(p, frame + 1);
     end
+
+    // Take the reference of each integrator step, in the slot of the gain copy
+    if (slot == RX_LOOP_GAIN_SLOT) begin
+      for (int c = 0; c < B2B_CHIPS; c++) begin
+        for (int p = 0; p < TB_PAIRS; p++) begin
+          ends[c][p].loop_ref = vif[c].pll_ref_pair_o === 2'(p);
+        end
+      end
+    end
+
+    // Step the slave's PLL on its reference word
+    if (slot == B2B_PLL_SLOT) pll_step();
 
     if (slot == TB_SLOTS - 1) begin
       for (int c = 0; c < B2B_CHIPS; c++) begin
@@ -199,6 +223,27 @@ class mz_b2b_env;
     end
   endfunction
 
+  function void pll_step();
+    int ref_pair = int'(vif[B2B_SLAVE].pll_ref_pair_o);
+    int word = int'(vif[B2B_SLAVE].pll_phase_o[ref_pair]);
+    bit hold = vif[B2B_SLAVE].pll_ref_hold_o === 1'b1;
+    if ($isunknown(
+            vif[B2B_SLAVE].pll_ref_pair_o
+        ) || $isunknown(
+            vif[B2B_SLAVE].pll_ref_hold_o
+        ) || $isunknown(
+            vif[B2B_SLAVE].pll_phase_o[ref_pair]
+        )) begin
+      tb_error($sformatf("frame %0d: the slave's reference, hold or phase word is unknown", frame));
+      return;
+    end
+    mz_b2b_pll_frame(B2B_SLAVE, longint'(cycle), ref_pair, word, int'(hold));
+    if (pll_ref.size() == 0) pll_first_frame = frame;
+    pll_ref.push_back(ref_pair);
+    pll_word.push_back(word);
+    pll_hold.push_back(hold);
+  endfunction
+
   // Global reset: the frame timer holds slot 0
   function void reset_cycle();
     if (!in_global_reset) begin
@@ -231,6 +276,18 @@ class mz_b2b_env;
         end
       end
     end
+    line = {
+      line,
+      $sformatf(
+          ", slave PLL error %.0f, slave time %+.0f words",
+          mz_b2b_pll_error(
+              B2B_SLAVE
+          ),
+          mz_b2b_clock_shift(
+              B2B_SLAVE, longint'(cycle)
+          )
+      )
+    };
     tb_info(line);
   endfunction
 
@@ -264,6 +321,22 @@ class mz_b2b_env;
     end
     tb_info($sformatf("channel: %0d ADC samples formed, %0d saturated", adc_samples, adc_saturated
             ));
+    tb_info($sformatf(
+            "slave clock: offset %+.1f ppm, PLL error %.0f words, time against the master %.0f words",
+            ppm,
+            mz_b2b_pll_error(
+                B2B_SLAVE
+            ),
+            mz_b2b_clock_shift(
+                B2B_SLAVE, longint'(cycle)
+            )
+            ));
+    if (mz_b2b_causal_misses() != 0) begin
+      tb_error($sformatf(
+               "the channel was asked %0d times for a sample it could not yet hold",
+               mz_b2b_causal_misses()
+               ));
+    end
     if (mz_b2b_channel_errors() != 0) begin
       tb_error($sformatf("the channel refused %0d calls", mz_b2b_channel_errors()));
     end

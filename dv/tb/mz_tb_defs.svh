@@ -169,6 +169,7 @@ localparam int unsigned MON_UPDATE_SLOT = 44;
 localparam int unsigned RX_INDEX_SLOT = 39;
 localparam int unsigned RX_DECISION_SLOT = 39;
 localparam int unsigned RX_THETA_SLOT = 43;
+localparam int unsigned RX_LOOP_GAIN_SLOT = 42;
 
 // Sequencer events of a boundary
 localparam int SEQ_EVENT_FAIL = 1;
