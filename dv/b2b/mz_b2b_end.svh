@@ -306,6 +306,7 @@ class mz_b2b_end;
                        int'(snapped(n, B2B_SNAP_EC)), echo[0], echo[1], model_res[0], model_res[1],
                        model_dg[0], model_dg[1], delta[0], delta[1], g, power, products, updates,
                        acc_sat, coef_sat);
+    mz_model_rxd_set_reference(model_pair, int'(loop_ref));
     mz_model_rxd_symbol(model_pair, int'(ffe_on), int'(snapped(n, B2B_SNAP_FFE)), int'(snapped(
                         n, B2B_SNAP_DFE)), rx_bits, model_z, model_y, model_a, model_e_fixed,
                         model_xf[0], model_xf[1], model_theta, integ, rx_data);

@@ -375,6 +375,14 @@ void mz_model_rxd_set_dfe(int pair, int mu_shift);
 void mz_model_rxd_set_timing(int pair, int kp, int ki, int i_en);
 
 /*
+ * Whether the pair is on pll_ref_pair_o in slot 42 of the next
+ * mz_model_rxd_symbol call. Only the reference runs its integrator. A pair
+ * counts as the reference until it is told otherwise, and the setting keeps
+ * like the registers above.
+ */
+void mz_model_rxd_set_reference(int pair, int reference);
+
+/*
  * Results of the last decision call beside the datapath values.
  * mz_model_rxd_data_index gives the receive DATA symbol index of symbol n,
  * or -1 outside data mode (RX_DATA_INDEX reads one more from the edge that

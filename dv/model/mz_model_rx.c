@@ -56,6 +56,7 @@ typedef struct {
   int kp;
   int ki;
   int i_en;
+  int reference;
 } rxd_config;
 
 typedef struct {
@@ -132,6 +133,7 @@ static void rxd_config_reset(rxd_config *c) {
   c->kp = 12;
   c->ki = 4;
   c->i_en = 1;
+  c->reference = 1;
 }
 
 static void rxd_clear(int pair) {
@@ -262,10 +264,11 @@ static void rxd_timing(rxd_model *r, const rxd_config *c, int state, int guard,
   }
   if (state == STATE_ECHO_TRAIN || guard) return;
 
-  integ = c->i_en ? sat_signed((int64_t)r->integ +
-                                   (int64_t)r->detector * ((int64_t)1 << c->ki),
-                               RXD_INTEG_BITS)
-                  : 0;
+  integ = c->i_en && c->reference
+              ? sat_signed((int64_t)r->integ +
+                               (int64_t)r->detector * ((int64_t)1 << c->ki),
+                           RXD_INTEG_BITS)
+              : 0;
   r->integ = (int32_t)integ;
   r->theta += (uint32_t)((int64_t)r->detector * ((int64_t)1 << c->kp)) +
               (uint32_t)r->integ;
@@ -562,6 +565,11 @@ void mz_model_rxd_set_timing(int pair, int kp, int ki, int i_en) {
     c->ki = ki;
     c->i_en = i_en;
   }
+}
+
+void mz_model_rxd_set_reference(int pair, int reference) {
+  if (!pair_get(pair, "mz_model_rxd_set_reference: bad pair")) return;
+  rxd_configs[pair].reference = reference != 0;
 }
 
 int mz_model_rxd_data_index(int pair) {

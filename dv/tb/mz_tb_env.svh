@@ -334,8 +334,9 @@ class mz_tb_env;
                      pr.adc.started ? pr.d0 : 0, pr.adc.started, mz_model_seq_guard(p),
                      pr.snap_force && pr.snap_sets[SNAP_EC]);
 
-    // Run the decision side with the sequencer's equalizer start and the
-    // snapshots in force
+    // Run the decision side with the sequencer's equalizer start, the
+    // snapshots and the timing reference in force
+    mz_model_rxd_set_reference(p, int'(timing.loop_ref == p));
     pr.rxd.model_symbol(frame, mz_model_seq_status(p) [SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);

@@ -36,6 +36,10 @@ import "DPI-C" function void mz_model_rxd_set_timing(
   input int ki,
   input int i_en
 );
+import "DPI-C" function void mz_model_rxd_set_reference(
+  input int pair,
+  input int reference
+);
 import "DPI-C" function int mz_model_rxd_data_index(input int pair);
 import "DPI-C" function int mz_model_rxd_beat(
   input  int pair,

@@ -18,6 +18,9 @@ class mz_tb_timing_ref;
   longint unsigned move_log[$];
   longint unsigned lost_before_release;
 
+  // Reference as the timing loops copy it with their gains
+  int loop_ref;
+
   // ROLE and REF_PAIR as the outputs follow them
   bit role_seen;
   logic [1:0] ref_pair_seen;
@@ -51,6 +54,7 @@ class mz_tb_timing_ref;
   function void reset();
     slave = 0;
     in_use = 0;
+    loop_ref = 0;
     hold = 0;
     lost = 0;
     releasing = 0;
@@ -127,6 +131,7 @@ class mz_tb_timing_ref;
 
     regs.ref_in_use = 2'(in_use);
     regs.ref_hold = hold;
+    if (slot == RX_LOOP_GAIN_SLOT) loop_ref = in_use;
     compare("pll_ref_pair_o", ref_port !== 2'(in_use), ref_bad, ref_bad_since, int'(ref_port),
             in_use, now);
     compare("pll_ref_hold_o", hold_port !== hold, hold_bad, hold_bad_since, int'(hold_port),

@@ -294,15 +294,25 @@ module mz_rx_checker
   assert property (frame_i.slot == LOOP_SLOT && loop_clears |=> status_o == '0)
   else $error("timing loop not cleared");
 
+  // The integrator enable also carries the timing reference, which a master
+  // can move in any cycle, so only the gains are steady here
   a_loop_gains_steady :
-  assert property (frame_i.slot == LOOP_SLOT |-> $stable({rx_cfg_i.kp, rx_cfg_i.ki, rx_cfg_i.i_en}))
+  assert property (frame_i.slot == LOOP_SLOT |-> $stable({rx_cfg_i.kp, rx_cfg_i.ki}))
   else $error("loop gains changed in slot 43, after the loop copied them");
 
   a_loop_no_integ :
-  assert property (frame_i.slot == LOOP_SLOT && !rx_cfg_i.i_en |=> status_o.integ == '0 || $stable(
+  assert property (frame_i.slot == LOOP_SLOT && !$past(
+      rx_cfg_i.i_en
+  ) |=> status_o.integ == '0 || $stable(
       status_o.integ
   ))
-  else $error("integrator moved with I_EN clear");
+  else $error("integrator moved with I_EN clear or off the timing reference");
+
+  a_loop_integ_off :
+  assert property (frame_i.slot == LOOP_SLOT && !in_reset && loop_runs && !$past(
+      rx_cfg_i.i_en
+  ) |=> status_o.integ == '0)
+  else $error("integrator not zero on a running loop off the timing reference");
 
   a_loop_reset :
   assert property (in_reset |=> status_o == '0 && phase_o == '0)

@@ -61,6 +61,7 @@ module mz_ctl
   logic        [    NUM_PAIRS-1:0] pair_regs_irq;
   coef_rsp_t   [    NUM_PAIRS-1:0] pair_coef_rsp;
   role_e                           regs_pair_role;
+  rx_cfg_t     [    NUM_PAIRS-1:0] regs_rx_cfg;
 
   mz_frame_timer #(
       .COPIES(FRAME_COPIES)
@@ -144,11 +145,18 @@ module mz_ctl
         .residual_i   (pair_residual_i[p]),
         .err_i        (pair_err_i[p]),
         .adapt_cfg_o  (pair_adapt_cfg_o[p]),
-        .rx_cfg_o     (pair_rx_cfg_o[p]),
+        .rx_cfg_o     (regs_rx_cfg[p]),
         .irq_o        (pair_regs_irq[p])
     );
 
     assign pair_regs_state[p] = pair_cfg_o[p].state;
+
+    // Run the loop integrator on the timing reference alone. The enable can
+    // change in any cycle on a master, and the loop copies it in slot 42.
+    always_comb begin
+      pair_rx_cfg_o[p] = regs_rx_cfg[p];
+      pair_rx_cfg_o[p].i_en = regs_rx_cfg[p].i_en & (pll_ref_pair_o == ref_pair_t'(p));
+    end
   end
 
 endmodule
