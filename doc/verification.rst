@@ -936,6 +936,21 @@ Test                      What it checks
                           reference on pair 1 with hold high one frame later,
                           hold low the frame after, and the reference back on
                           pair 0 after its first frame in DATA.
+``b2b_freq_plus100``,     As ``b2b_startup`` with the slave's clock 100 ppm fast
+``b2b_freq_minus100``     (``+PPM=100``) or slow through the PLL of the receiver
+                          specification, section Clock offset back to back, and
+                          2,000 DATA symbols. Every received beat equal to the far
+                          end's payload and to the model's decoder, hold low
+                          through DATA with the reference on pair 0, the PLL's
+                          error within 5 % and 50 words of its locked value, and
+                          ``RX_TIMING_INT`` zero on every pair but the reference of
+                          each chip.
+``b2b_freq_ref_late``     As ``b2b_freq_plus100`` with pair 0 of both chips started
+                          400 frames late, the slave's pair held in reset until
+                          then. The reference must leave pair 0 and come back to it.
+``b2b_freq_ref_reset``    As ``b2b_freq_plus100`` with the slave's pair 0 held in
+                          reset and the master's pair 0 never started. Pairs 1 to 3
+                          carry the data, and the reference must be pair 1.
 ``b2b_l2_rate``           Startup to DATA, then 5 bits per symbol committed with
                           ``COMMIT_AT_INDEX`` at the master's ``TX_DATA_INDEX`` plus
                           200 for the master's transmitter and the slave's receiver

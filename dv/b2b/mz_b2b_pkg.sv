@@ -10,5 +10,6 @@ package mz_b2b_pkg;
   `include "mz_b2b_env.svh"
   `include "mz_b2b_test.svh"
   `include "mz_b2b_start.svh"
+  `include "mz_b2b_freq.svh"
   `include "mz_b2b_tests.svh"
 endpackage

@@ -41,6 +41,8 @@ class mz_b2b_startup extends mz_b2b_test;
   int erle_min = B2B_SEQ_ERLE_MIN;
   int mse_max = B2B_SEQ_MSE_MAX;
   int ed_level = -1;
+  // Pairs whose sequencer a test starts late or never
+  bit held[B2B_CHIPS][TB_PAIRS];
 
   function new(string name, mz_b2b_env env);
     int late_chip;
@@ -141,13 +143,17 @@ class mz_b2b_startup extends mz_b2b_test;
     end
   endtask
 
-  // SEQ_CTRL.ENABLE on every pair of one chip
-  task enable_chip(int c);
+  // SEQ_CTRL.ENABLE on one pair, and on every pair of one chip not held back
+  task enable_pair(int c, int p);
     longint unsigned done_cycle;
+    write_at(c, pair_addr(p, REG_SEQ_CTRL), 32'h1, done_cycle);
+    env.ends[c][p].seq_enable_pending = 1;
+    env.ends[c][p].seq_enable_frame   = frame_of(done_cycle);
+  endtask
+
+  task enable_chip(int c);
     for (int p = 0; p < TB_PAIRS; p++) begin
-      write_at(c, pair_addr(p, REG_SEQ_CTRL), 32'h1, done_cycle);
-      env.ends[c][p].seq_enable_pending = 1;
-      env.ends[c][p].seq_enable_frame   = frame_of(done_cycle);
+      if (!held[c][p]) enable_pair(c, p);
     end
   endtask
 
@@ -207,6 +213,7 @@ class mz_b2b_startup extends mz_b2b_test;
   function bit all_in(int state);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
+        if (held[c][p]) continue;
         if (env.ends[c][p].design_state != state) return 0;
         if (env.ends[c][p].model_pair >= 0 && env.ends[c][p].state != state) return 0;
       end
@@ -260,6 +267,7 @@ class mz_b2b_startup extends mz_b2b_test;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[c][p];
+        if (held[c][p]) continue;
         read_ok(c, pair_addr(p, REG_SEQ_STATUS), data);
         check(data[10:8] == 0, $sformatf("%s: SEQ_STATUS.FAIL_CAUSE %0d", e.label, data[10:8]));
         if (e.model_pair < 0) continue;

@@ -396,6 +396,7 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   mz_b2b_backpressure backpressure;
   mz_b2b_startup startup;
   mz_b2b_loss loss;
+  mz_b2b_freq freq;
   mz_b2b_rate rate;
   mz_b2b_uc1 uc1;
   mz_b2b_uc4 uc4;
@@ -406,6 +407,10 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
   if (name == "b2b_los_master" || name == "b2b_los_slave") begin
     loss = new(name, env, name == "b2b_los_slave");
     return loss;
+  end
+  if (name.substr(0, 8) == "b2b_freq_") begin
+    freq = new(name, env, name == "b2b_freq_ref_late", name == "b2b_freq_ref_reset");
+    return freq;
   end
   if (name == "b2b_l2_rate") begin
     rate = new(name, env);
