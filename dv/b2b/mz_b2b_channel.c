@@ -20,7 +20,6 @@
 #define UNITS_PER_WORD 3
 #define CYCLES_PER_SYMBOL 48
 #define WORD_RANGE 65536
-#define PLL_SHIFT 10
 #define CAUSAL_STEPS 512
 
 typedef struct {
@@ -39,6 +38,7 @@ typedef struct {
 /* A chip's clock: its offset, and the PLL's phase in words from cycle0 on */
 typedef struct {
   double ppm;
+  int shift;
   int following;
   int ref_pair;
   int word;
@@ -114,8 +114,10 @@ void mz_b2b_channel_reset(void) {
   memset(sources, 0, sizeof sources);
   for (int c = 0; c < CHIPS; c++) {
     double ppm = clocks[c].ppm;
+    int shift = clocks[c].shift;
     memset(&clocks[c], 0, sizeof clocks[c]);
     clocks[c].ppm = ppm;
+    clocks[c].shift = shift;
   }
   causal_misses = 0;
 }
@@ -129,10 +131,18 @@ static chip_clock_t *clock_of(int chip) {
   return &clocks[chip];
 }
 
-/* Offset of a chip's free-running clock against the master's, in ppm */
-void mz_b2b_clock_offset(int chip, double ppm) {
+/* Offset of a chip's free-running clock against the master's, in ppm, and
+   the PLL's gain as a shift */
+void mz_b2b_clock_offset(int chip, double ppm, int shift) {
   chip_clock_t *clock = clock_of(chip);
-  if (clock != NULL) clock->ppm = ppm;
+  if (clock == NULL) return;
+  if (shift < 0 || shift > 20) {
+    fprintf(stderr, "mz_b2b_channel: PLL shift %d not 0 to 20\n", shift);
+    channel_errors++;
+    return;
+  }
+  clock->ppm = ppm;
+  clock->shift = shift;
 }
 
 static double pll_phase(const chip_clock_t *clock, long long cycle) {
@@ -174,8 +184,8 @@ void mz_b2b_pll_frame(int chip, long long cycle, int ref_pair, int word, int hol
   clock->ref_pair = ref_pair;
   clock->word = word;
 
-  /* Spread E 2^-10 words per symbol over the cycles */
-  clock->rate = clock->error / (double)(1 << PLL_SHIFT) / CYCLES_PER_SYMBOL;
+  /* Spread E 2^-shift words per symbol over the cycles */
+  clock->rate = clock->error / (double)(1 << clock->shift) / CYCLES_PER_SYMBOL;
 }
 
 double mz_b2b_pll_error(int chip) {

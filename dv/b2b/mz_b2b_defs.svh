@@ -20,6 +20,7 @@ localparam int B2B_ADC_PERIOD = 24;
 localparam int B2B_SLAVE = 1;
 // The PLL takes the reference word once it shows, from slot 45
 localparam int B2B_PLL_SLOT = 46;
+localparam int B2B_PLL_SHIFT = 10;
 
 // Receive side formats
 localparam real B2B_SLICER_ONE = 32768.0;
@@ -110,7 +111,8 @@ import "DPI-C" function void mz_b2b_adc(
 import "DPI-C" function int mz_b2b_channel_errors();
 import "DPI-C" function void mz_b2b_clock_offset(
   input int  chip,
-  input real ppm
+  input real ppm,
+  input int  shift
 );
 import "DPI-C" function void mz_b2b_pll_frame(
   input int     chip,

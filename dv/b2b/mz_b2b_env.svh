@@ -28,6 +28,8 @@ class mz_b2b_env;
 
   // Slave clock offset, and the reference word as the slave's PLL took it
   real ppm;
+  bit pll_on;
+  int pll_shift;
   int pll_ref[$];
   int pll_word[$];
   bit pll_hold[$];
@@ -53,9 +55,15 @@ class mz_b2b_env;
     end
     ppm = 0.0;
     void'($value$plusargs("PPM=%f", ppm));
-    mz_b2b_clock_offset(0, 0.0);
-    mz_b2b_clock_offset(B2B_SLAVE, ppm);
-    if (ppm != 0.0) tb_info($sformatf("slave clock offset %+.1f ppm", ppm));
+    pll_shift = B2B_PLL_SHIFT;
+    void'($value$plusargs("PLL_SHIFT=%d", pll_shift));
+    pll_on = ppm != 0.0 || $test$plusargs("PLL");
+    mz_b2b_clock_offset(0, 0.0, pll_shift);
+    mz_b2b_clock_offset(B2B_SLAVE, ppm, pll_shift);
+    if (pll_on) begin
+      tb_info($sformatf("slave clock offset %+.1f ppm through its PLL, gain 2^-%0d", ppm, pll_shift
+              ));
+    end
   endfunction
 
   // Inputs at the falling edge
@@ -139,7 +147,7 @@ class mz_b2b_env;
     end
 
     // Step the slave's PLL on its reference word
-    if (slot == B2B_PLL_SLOT) pll_step();
+    if (pll_on && slot == B2B_PLL_SLOT) pll_step();
 
     if (slot == TB_SLOTS - 1) begin
       for (int c = 0; c < B2B_CHIPS; c++) begin

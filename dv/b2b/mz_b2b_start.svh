@@ -106,10 +106,13 @@ class mz_b2b_startup extends mz_b2b_test;
                        });
     end
 
-    // Stop the timing loop for a run by hand
+    // Stop the timing loop or its integrator for a run by hand
     if ($test$plusargs("NO_TIMING")) begin
       write_ok(c, pair_addr(p, REG_RX_TIMING), 32'h0);
       if (mp >= 0) mz_model_rxd_set_timing(mp, 0, 0, 0);
+    end else if ($test$plusargs("NO_INTEG")) begin
+      write_ok(c, pair_addr(p, REG_RX_TIMING), 32'h0000_040C);
+      if (mp >= 0) mz_model_rxd_set_timing(mp, 12, 4, 0);
     end
 
     // Commit with MODE.MANUAL clear, which also brings in the receive settings
