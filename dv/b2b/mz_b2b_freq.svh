@@ -3,7 +3,6 @@
 localparam int B2B_FREQ_DATA_SYMBOLS = 2000;
 localparam int B2B_FREQ_LATE = 400;
 localparam int B2B_FREQ_REF_PAIR = 0;
-localparam int B2B_PLL_SHIFT = 10;
 // The PLL's error must reach its locked value within 5 % and a few words
 localparam real B2B_PLL_TOLERANCE = 0.05;
 localparam real B2B_PLL_SLACK = 50.0;
@@ -63,7 +62,7 @@ class mz_b2b_freq extends mz_b2b_startup;
   // Locked PLL error for the offset, from the PLL of the receiver specification
   function real locked_error();
     real rho = env.ppm * 1e-6;
-    return rho / (1.0 + rho) * 65536.0 * real'(1 << B2B_PLL_SHIFT);
+    return rho / (1.0 + rho) * 65536.0 * real'(1 << env.pll_shift);
   endfunction
 
   // Reference and hold that the slave's PLL took in each frame, against the
@@ -125,11 +124,12 @@ class mz_b2b_freq extends mz_b2b_startup;
           "slave PLL: error %.0f words, %.0f from its locked value %.0f", error, miss, expected));
   endfunction
 
-  // I of every running pair, zero off the reference
-  task check_integrators(int slave_ref);
+  // I of every running pair, zero off the reference that each chip shows
+  task check_integrators();
+    logic [31:0] status;
     logic [31:0] data;
     for (int c = 0; c < B2B_CHIPS; c++) begin
-      int ref_pair = c == B2B_SLAVE ? slave_ref : B2B_FREQ_REF_PAIR;
+      read_ok(c, REG_CHIP_STATUS, status);
       for (int p = 0; p < TB_PAIRS; p++) begin
         if (held[c][p]) continue;
         read_ok(c, pair_addr(p, REG_RX_TIMING_INT), data);
@@ -139,9 +139,9 @@ class mz_b2b_freq extends mz_b2b_startup;
                 $signed(
                     data
                 ),
-                p == ref_pair ? ", the reference" : ""
+                p == int'(status[1:0]) ? ", the reference" : ""
                 ));
-        if (p != ref_pair) begin
+        if (p != int'(status[1:0])) begin
           check(data == 0, $sformatf(
                 "%s: RX_TIMING_INT %0d off the reference, expected 0",
                 env.ends[c][p].label,
@@ -211,7 +211,24 @@ class mz_b2b_freq extends mz_b2b_startup;
     report_startup();
     report_wander();
     check_export_counts();
-    check_decoder(data_symbols / 2);
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        if (held[c][p] || e.model_pair < 0) continue;
+        tb_info($sformatf(
+                "%s: %0d beats compared with the model's decoder, %0d wrong",
+                e.label,
+                e.beats_compared,
+                e.beat_errors
+                ));
+        check(e.beats_compared >= data_symbols / 2 && e.beat_errors == 0, $sformatf(
+              "%s: %0d beats compared with the model's decoder, %0d wrong",
+              e.label,
+              e.beats_compared,
+              e.beat_errors
+              ));
+      end
+    end
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         if (!held[c][p]) check_payload(c, p, B2B_PAYLOAD_SETTLE);
@@ -219,6 +236,6 @@ class mz_b2b_freq extends mz_b2b_startup;
     end
     check_reference(final_pair);
     check_pll();
-    check_integrators(final_pair);
+    check_integrators();
   endtask
 endclass
