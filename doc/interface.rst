@@ -126,9 +126,10 @@ every converter clock from the phase word of one pair, shown on
 - When ``pll_ref_pair_o`` changes or ``pll_ref_hold_o`` falls, it takes the
   reference word from its present value, so that neither its phase nor its
   frequency steps.
-- Its bandwidth is well below that of the timing loop. The design is
-  verified with the first-order PLL of the receiver specification, section
-  Clock offset back to back, whose time constant is 1,024 symbols.
+- Its gain keeps the reference pair's loop stable. The design is verified
+  with the first-order PLL of the receiver specification, section Clock
+  offset back to back, whose time constant is 1,024 symbols, and that
+  section gives the condition for stability.
 - Every pair, the reference included, samples its ADC at the PLL's instant
   plus its own phase word, and every DAC sample leaves at the PLL's instant.
 

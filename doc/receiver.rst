@@ -177,10 +177,27 @@ the residual error of the slave's PLL.
 
 A move of the reference changes no phase word in a step. Theta takes I as a
 step at each symbol, so clearing I on the former reference and starting it
-from zero on the new one change only the rate of each Theta. Once the PLL
-has locked, the reference's I settles near zero, because the PLL, not I,
-holds the offset. The PLL takes the new word from its present value and
-keeps its frequency across the move.
+on the new one change only the rate of each Theta. The new reference starts
+from the I that its loop last held, which is zero unless the pair was the
+reference when its loop stopped running (for example ``REF_PAIR`` returning
+after its ECHO_TRAIN). Once the PLL has locked, the reference's I settles
+near zero, because the PLL, not I, holds the offset. The PLL takes the new
+word from its present value and keeps its frequency across the move.
+
+With a clock offset the PLL must lock within segment 2, because the slave's
+ECHO_TRAIN raises the hold for all of segment 3 and the PLL then keeps the
+frequency that it has reached. To keep the slave's drift over segment 3
+below 1/16 symbol at 100 ppm for any lock phase, ``SEQ_SEG2`` must be at
+least
+
+.. math::
+
+   \mathrm{SEQ\_GUARD} + 1024 \ln\left(\frac{38.55\, \mathrm{SEQ\_SEG3}}{4096}\right)
+
+symbols, which is 3,484 at a ``SEQ_SEG3`` of 3,000 and a guard of 64, and
+5,223 at the reset values, which meet it. The offset tests therefore run the
+shortened startup with ``+SEG2=4096``. The figure 38.55 is the offset's 6.55 words per symbol plus the 32 that a lock
+phase of half a symbol adds through the PLL's gain.
 
 Note that a pair that becomes the reference as soon as its loop starts, such
 as ``REF_PAIR`` returning at its first FAR_TRAIN boundary, drives the PLL
@@ -223,9 +240,32 @@ Offset range tested          -100 and +100 ppm
 Error E at 100 ppm, locked   6,711 words (0.10 symbol)
 ============================ =============================================
 
-The PLL runs in every back-to-back test, with the offset at zero unless a
-test sets one. The fixed-point model receives the same ADC samples as the
-design, so every value is still compared with it.
+The PLL model runs only in the tests that set an offset (``+PPM``) or
+``+PLL``, and ``+PLL_SHIFT`` replaces the gain's shift of 10. The other
+tests keep the slave's clock equal to the master's. The fixed-point model
+receives the same ADC samples as the design, so every value is still
+compared with it.
+
+Both chips share one simulation clock, so the slave's instants can move
+away from the master's only within the responses' leading zeros. The echo
+and channel tables start with two symbols of zeros, of which the sampling
+offset and the phase word take up to 1.5 symbols. The channel counts every
+sample that it is asked for before the far end could have sent it, and a
+run with any such sample fails.
+
+Note that the PLL adds a third integrator to the reference pair's loop
+while its integrator runs. With the per-symbol gains k_P, k_I and beta of
+the phase step, the integrator and the PLL (in symbols), the loop is stable
+only while
+
+.. math::
+
+   k_P \left(k_I + \beta k_P\right) > \beta k_I
+
+For a unit pulse, ``KP`` 12 and ``KI`` 4 give k_P = 2^-8 and k_I = 2^-16,
+which meets this with beta = 2^-10. The detector's gain falls once the
+equalizer has adapted (see Detector study), and with it k_P and k_I, so
+the margin shrinks in the later states.
 
 Detector study
 ~~~~~~~~~~~~~~
