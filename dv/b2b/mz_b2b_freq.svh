@@ -162,18 +162,22 @@ class mz_b2b_freq extends mz_b2b_startup;
         longint unwrapped = 0;
         longint low = 0;
         longint high = 0;
+        int wraps = 0;
         if (held[c][p] || e.phases.size() == 0) continue;
         for (int i = 1; i < e.phases.size(); i++) begin
-          unwrapped += longint'(signed'(16'(e.phases[i] - e.phases[i-1])));
+          int step = int'(signed'(16'(e.phases[i] - e.phases[i-1])));
+          unwrapped += longint'(step);
           if (unwrapped < low) low = unwrapped;
           if (unwrapped > high) high = unwrapped;
+          if (e.phases[i] - e.phases[i-1] != step) wraps++;
         end
         tb_info($sformatf(
-                "%s: phase word %0d at the end, wander %0d peak to peak over %0d DATA symbols",
+                "%s: phase word %0d at the end, wander %0d peak to peak over %0d DATA symbols, %0d wraps",
                 e.label,
                 e.phases[$],
                 high - low,
-                e.phases.size()
+                e.phases.size(),
+                wraps
                 ));
       end
     end
