@@ -57,7 +57,8 @@ not exist yet.
        reference pair, and the slave tracks an offset of up to 100 ppm.
      - b2b_freq_plus100 and b2b_freq_minus100: the short loop at 3 bits with
        the slave's clock 100 ppm fast and slow, through the PLL model of the
-       back-to-back testbench.
+       back-to-back testbench, every beat right. The echo training must end
+       after the PLL has locked, which bounds segment 2 (known issues).
    * - One export frame lost: an end switches after the other's acknowledged
        frame, its only acknowledged frame is lost, and the other end never
        leaves DFE_EXPORT.
@@ -277,7 +278,9 @@ not exist yet.
      - Fixed. The reference is ``REF_PAIR`` while usable, otherwise the
        candidate whose loop has run longest, and it moves in any state, not
        only in DATA. The PLL follows the reference pair's phase word, and only
-       the reference pair runs its loop integrator.
+       the reference pair runs its loop integrator. A reference taken before
+       its loop has locked still drives the PLL with its acquisition (known
+       issues).
      - ref_move_order and pll_ref_failover for the move rule.
        b2b_freq_plus100 and b2b_freq_minus100 at 100 and -100 ppm back to
        back, b2b_freq_ref_late with the preferred reference started last and

@@ -380,6 +380,66 @@ Link and back-to-back testbench
   back-to-back tests therefore run once, from a random start state, and
   not a second time as listed.
 
+Clock offset and loop timing
+
+- The slave's PLL takes the reference pair's acquisition as a frequency. A
+  pair is usable as the reference from its first FAR_TRAIN frame, when its
+  phase word starts from zero, so the word's move to its lock point drives
+  the PLL's error E until the PLL has moved the chip by it. The slave's
+  ECHO_TRAIN then raises the hold and freezes the frequency that E gives at
+  that time. A segment 2 shorter than the receiver specification's bound
+  (section Loop timing) leaves it unsettled. At +100 ppm with the shortened
+  startup's ``SEQ_SEG2`` of 300, E was 2,564 at the end of segment 2
+  against 6,711 when locked, the slave drifted by about 12,000 words in its
+  ECHO_TRAIN, its reference's second acquisition moved it by about 27,000
+  words more during the master's final echo training, and 947 to 1,256 of
+  about 1,400 beats were wrong on seven of the eight pairs. In
+  ``b2b_data_short`` with ``+PLL`` at no offset, E was 26,450 after 1,000
+  FAR_TRAIN symbols, the slave drifted 3.4 symbols during its ECHO_TRAIN,
+  the channel was asked 123,961 times for samples that the master had not
+  yet sent, and 2,415 to 2,748 of the 3,404 beats of every slave pair were
+  wrong. This is why the PLL model is off unless a test sets an offset or
+  ``+PLL``. A lock indication, or a minimum run before a pair can drive the
+  PLL, would remove the bound. The reference rule was left unchanged.
+- At a negative offset the reference word settles at its start value minus
+  the locked error. A word that starts near zero then settles across the
+  wrap, where the pair's sampling instant jumps by a symbol. In
+  ``b2b_freq_minus100`` the reference's word ended at 59,014 after its lock
+  phase had moved it, so no wrap was crossed in DATA, but nothing keeps the
+  word away from the wrap.
+- With the reference pair's integrator running, the PLL makes its loop third
+  order (receiver specification, section Clock offset back to back). Its
+  stability condition needs a detector gain of at least about a fifth of a
+  unit pulse's at ``KP`` 12 and ``KI`` 4, and the detector loses gain once
+  the equalizer has adapted. On the short loop the offset tests pass, but
+  the medium and long loops, where the phase already wanders, were not run
+  with an offset. Clearing ``I_EN`` on every pair of a slave would leave a
+  second-order loop that is stable at any gain, which the plan does not
+  take. ``+NO_INTEG`` does this for a run by hand.
+- The shortened startup with ``SEQ_SEG2`` 300 does not carry clean data
+  over 2,000 DATA symbols even without an offset. ``b2b_freq_plus100`` run
+  without ``+PPM`` and ``+SEG2`` gave 597 and 1,130 wrong beats on slave
+  pairs 0 and 3, and pairs left DATA about 1,500 symbols into the run. With
+  ``+SEG2=4096`` every pair carries 1,907 or more beats without an error.
+  ``b2b_startup`` compares only 600 DATA symbols with the model's decoder
+  and checks no payload, so it does not show this.
+- A pair whose loop held I as the reference keeps it through its ECHO_TRAIN
+  and resumes with it when it returns as the reference, although the PLL
+  has taken the offset meanwhile. The offset is then counted twice until
+  the loop unwinds I. Clearing I while a pair holds off the reference would
+  avoid it.
+- The back-to-back testbench gives the model the reference from the slave's
+  ``pll_ref_pair_o`` in slot 42, because it has no model of the reference
+  rule. The rule is checked cycle by cycle against the top-level
+  testbench's own model (``pll_ref_failover``, ``ref_move_order``,
+  ``los_ref_move``), which also gives the model the reference.
+- The model treats a pair as the reference until the caller says otherwise.
+  The model harnesses of ``make b2b-model`` model no PLL and leave every
+  pair's integrator running.
+- A return to ``REF_PAIR`` takes the pair at its first usable boundary,
+  before its loop has locked, so its acquisition drives the PLL and moves
+  every pair and the transmitter of the slave.
+
 Data mode at 4 to 6 bits
 
 The short loop does not carry data at 5 or 6 bits per symbol in the model,

@@ -938,8 +938,9 @@ Test                      What it checks
                           pair 0 after its first frame in DATA.
 ``b2b_freq_plus100``,     As ``b2b_startup`` with the slave's clock 100 ppm fast
 ``b2b_freq_minus100``     (``+PPM=100``) or slow through the PLL of the receiver
-                          specification, section Clock offset back to back, and
-                          2,000 DATA symbols. Every received beat equal to the far
+                          specification, section Clock offset back to back,
+                          ``SEQ_SEG2`` 4,096 so that the PLL locks in segment 2,
+                          and 2,000 DATA symbols. Every received beat equal to the far
                           end's payload and to the model's decoder, hold low
                           through DATA with the reference on pair 0, the PLL's
                           error within 5 % and 50 words of its locked value, and
