@@ -35,6 +35,15 @@ way. The figures are from one run of each (seed 1, random start,
 =========================== ==========================================================
 Test                        Stimulus, expected and seen
 =========================== ==========================================================
+``b2b_freq_ref_reset``      Sequencer startup on the short loop at +100 ppm with
+                            ``SEQ_SEG2`` 4,096, the slave's pair 0 held in reset and
+                            the master's never started. Expected: every beat of
+                            pairs 1 to 3 right. Seen: slave pair 2's phase word
+                            settles at the wrap and crosses it 59 times in 2,052
+                            DATA symbols, so 1,041 of its 1,937 beats are wrong.
+                            The other five pairs carry 1,906 to 1,937 beats without
+                            an error, the reference is pair 1 with the hold low,
+                            and the PLL's error is 6,726 words (6,711 locked).
 ``b2b_duplex_short``        Manual bring-up on the short loop without NEXT. Expected:
                             the full-duplex ERLE within 1 dB of the training ERLE.
                             Seen: 38.1 to 41.7 dB on the master's pairs after 45.6 to
@@ -401,12 +410,18 @@ Clock offset and loop timing
   wrong. This is why the PLL model is off unless a test sets an offset or
   ``+PLL``. A lock indication, or a minimum run before a pair can drive the
   PLL, would remove the bound. The reference rule was left unchanged.
-- At a negative offset the reference word settles at its start value minus
-  the locked error. A word that starts near zero then settles across the
-  wrap, where the pair's sampling instant jumps by a symbol. In
-  ``b2b_freq_minus100`` the reference's word ended at 59,014 after its lock
-  phase had moved it, so no wrap was crossed in DATA, but nothing keeps the
-  word away from the wrap.
+- A phase word that settles within its wander of the wrap crosses it, and
+  every crossing moves the pair's samples by a symbol, which the receiver
+  does not follow. In ``b2b_freq_ref_reset`` (seed 1) slave pair 2 ended at
+  316 and crossed the wrap 59 times in 2,052 DATA symbols, and 1,041 of its
+  1,937 beats were wrong. In ``b2b_freq_plus100`` with seed 2 slave pair 2
+  settled at 65,432 with a wander of 934, and pair 2 of both chips never
+  left DFE_EXPORT, while the other six pairs carried 3,392 or more beats
+  without an error. Every lock point depends on the random sampling offsets,
+  so the hazard exists without an offset, but the PLL moves every slave
+  pair's lock point with the reference's. The reference word itself settles
+  at its start value plus the locked error, which crosses the wrap at a
+  negative offset when the word starts near zero.
 - With the reference pair's integrator running, the PLL makes its loop third
   order (receiver specification, section Clock offset back to back). Its
   stability condition needs a detector gain of at least about a fifth of a
