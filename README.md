@@ -63,7 +63,8 @@ What is built and tested:
 - Receive unit: DC removal, gain, echo subtraction, a 32-tap T/2 equalizer
   with LMS and a fixed reference tap, the filtered symbols for the echo
   canceller, and a Mueller-Muller timing detector with a
-  proportional-integral loop driving the phase word.
+  proportional-integral loop driving the phase word, whose integrator runs
+  only on the timing reference pair.
 - Decision unit: 64-tap DFE with zero-delay 2-PAM decisions and sign LMS,
   modulo slicer, 16-state Viterbi decoder with modular path metrics and a
   48-symbol traceback that carries each symbol's rate, descrambler, 16-beat
@@ -80,7 +81,8 @@ What is built and tested:
   estimate, residual, delta, z(n), decision, error, filtered symbol, phase
   word, beat, state and register with the bit-exact C model each symbol;
   a back-to-back testbench runs two chips through the test loops' echo,
-  channel and NEXT responses with the sampling phase applied; unit
+  channel and NEXT responses with the sampling phase applied and the slave's
+  clock offset through a model of its PLL; unit
   testbenches cover the echo canceller and the trellis decoder.
 
 Back to back, both chips train from IDLE through the export handshake to
@@ -88,12 +90,17 @@ DATA on the short loop in step with the model, also with a lost export
 frame or marker and with one chip started late, a rate change at one DATA
 index keeps every decoded beat equal to the model's, and one pair can
 change rate, swap its shaper bank or be reset while the others stay in
-DATA. On every loop the design equals the fixed-point model in every
-compared value and the model's decoder in every beat. The link carries data
-at 3 bits per symbol on the short loop only: the medium and long loops do
-not keep a good sampling phase, and 5 and 6 bits need a more accurate
-precoder than the receiver gives. `doc/known_issues.rst`
-lists everything that is missing or weak.
+DATA. With the slave's clock 100 ppm fast or slow, the slave's PLL follows
+its reference pair and every pair carries data on the short loop, also with
+the preferred reference pair started late, provided segment 2 lets the PLL
+lock before the echo training, in runs where no phase word settles at its
+wrap. A pair whose word does slips a symbol at each crossing. On every loop
+the design equals the fixed-point model in every compared value and the
+model's decoder in every beat. The link carries data at 3 bits per symbol
+on the short loop only: the medium and long loops do not keep a good
+sampling phase, and 5 and 6 bits need a more accurate precoder than the
+receiver gives. `doc/known_issues.rst` lists everything that is missing or
+weak.
 
 ## Using it
 
@@ -151,6 +158,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
+| Back to back with the slave's clock at +100 and -100 ppm, short loop, 3 bits, seed 1 | no beat wrong on the 8 pairs (1,907 to 1,939 beats each), PLL error 6,670 and -6,525 words (locked 6,711); with pair 0 started late also none wrong; with the slave's pair 0 held in reset one pair slips at the phase word's wrap (known failure); seed 2 at +100 ppm leaves pair 2 in DFE_EXPORT for the same reason | no beat wrong | `b2b_freq_*` of `make test`, run one by one |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.01 dB and equal to the model's decoder on every compared pair, no payload beat wrong on any of the 8 pairs (3,404 beats each) | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 224 passed, 0 failed, 8 runs of 8 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
