@@ -20,10 +20,11 @@
 #define UNITS_PER_WORD 3
 #define CYCLES_PER_SYMBOL 48
 #define WORD_RANGE 65536
-#define CAUSAL_STEPS 512
+#define CAUSAL_FRACTION 1024
 
 typedef struct {
   int loaded;
+  int peak;
   int taps[TABLE_STEPS];
 } table_t;
 
@@ -39,6 +40,8 @@ typedef struct {
 typedef struct {
   double ppm;
   int shift;
+  int held;
+  int started;
   int following;
   int ref_pair;
   int word;
@@ -94,6 +97,10 @@ int mz_b2b_table_load(int id, const char *path) {
     return count;
   }
   table->loaded = 1;
+  table->peak = 0;
+  for (int i = 0; i < TABLE_STEPS; i++) {
+    if (abs(table->taps[i]) > table->peak) table->peak = abs(table->taps[i]);
+  }
   return count;
 }
 
@@ -160,7 +167,10 @@ static long long clock_time(int chip, long long cycle) {
 /*
  * PLL step in slot 46 of a frame, with the reference pair's word and the hold.
  * Words move the error only while the PLL follows the same pair, so a change
- * of reference or a hold takes the next word as the new starting point.
+ * of reference or a hold takes the next word as the new starting point. The
+ * first word after the first hold is taken against half a symbol instead,
+ * because a loop starts its word from zero, at the wrap, and its siblings
+ * settle near it. A slave shows the hold until its first reference is usable.
  */
 void mz_b2b_pll_frame(int chip, long long cycle, int ref_pair, int word, int hold) {
   chip_clock_t *clock = clock_of(chip);
@@ -174,6 +184,13 @@ void mz_b2b_pll_frame(int chip, long long cycle, int ref_pair, int word, int hol
   /* Add the wrapped change of the word to the error */
   if (hold) {
     clock->following = 0;
+    clock->held = 1;
+  } else if (clock->held && !clock->started) {
+    change = (word - WORD_RANGE / 2) & (WORD_RANGE - 1);
+    if (change >= WORD_RANGE / 2) change -= WORD_RANGE;
+    clock->error = change;
+    clock->started = 1;
+    clock->following = 1;
   } else if (!clock->following || ref_pair != clock->ref_pair) {
     clock->following = 1;
   } else {
@@ -229,9 +246,17 @@ static long long convolve(const source_t *source, const table_t *table, long lon
 
   if (source->count == 0 || !table->loaded) return 0;
 
-  /* Count a time whose next sample, not yet shown, would reach the response */
+  /* Count a time at which a sample not yet shown would meet the response
+     above 2^-10 of its peak */
   distance = t - source->time[newest % HISTORY] - DAC_PERIOD * UNITS_PER_CYCLE;
-  if (distance >= (long long)CAUSAL_STEPS * UNITS_PER_STEP) causal_misses++;
+  for (; distance >= 0; distance -= DAC_PERIOD * UNITS_PER_CYCLE) {
+    long long step = (distance + UNITS_PER_STEP / 2) / UNITS_PER_STEP;
+    if (step < TABLE_STEPS &&
+        (long long)abs(table->taps[step]) * CAUSAL_FRACTION > table->peak) {
+      causal_misses++;
+      break;
+    }
+  }
 
   /* Skip samples that start after t, where the tables are zero */
   for (m = newest; m >= 0 && m > source->count - HISTORY; m--) {
