@@ -125,7 +125,9 @@ every converter clock from the phase word of one pair, shown on
   ignores every phase word.
 - When ``pll_ref_pair_o`` changes or ``pll_ref_hold_o`` falls, it takes the
   reference word from its present value, so that neither its phase nor its
-  frequency steps.
+  frequency steps. Only when the slave's first reference becomes usable does
+  it steer the reference word towards half a symbol (32768), to keep the
+  words of the chip away from their wrap.
 - Its gain keeps the reference pair's loop stable. The design is verified
   with the first-order PLL of the receiver specification, section Clock
   offset back to back, whose time constant is 1,024 symbols, and that

@@ -229,7 +229,14 @@ error E. Phi then advances by E 2^-10 per symbol, spread evenly over the
 cycles of the next frame. While hold is high, E and so the frequency stay as
 they are. When the reference changes or hold falls, the next change is taken
 from the new word's present value, so neither the phase nor the frequency
-steps.
+steps. The one exception is the first time hold falls after it has been
+high, when the slave's first reference becomes usable. E then starts at the
+word minus half a symbol (32768), wrapped like a change, so that the PLL
+moves the chip until the reference word sits near half a symbol. A loop
+starts its word from zero, at the wrap, and the other pairs of the chip lock
+within half a symbol of the reference, so without this the words of a slave
+settle around the wrap, where each crossing moves a pair's samples by a
+symbol.
 
 ============================ =============================================
 Quantity                     Value
@@ -246,12 +253,14 @@ tests keep the slave's clock equal to the master's. The fixed-point model
 receives the same ADC samples as the design, so every value is still
 compared with it.
 
-Both chips share one simulation clock, so the slave's instants can move
-away from the master's only within the responses' leading zeros. The echo
-and channel tables start with two symbols of zeros, of which the sampling
-offset and the phase word take up to 1.5 symbols. The channel counts every
-sample that it is asked for before the far end could have sent it, and a
-run with any such sample fails.
+Both chips share one simulation clock, so a chip can be asked for a sample
+before it has sent it, when the slave's instants have moved far from the
+master's. The responses stay below 2^-10 of their peak for their first 5.2
+(echo) and 9.4 (channel) symbols on the short loop, which leaves room for
+the sampling offset, the phase word and the slave's movement. The channel
+counts every sample that it is asked for before it was sent and that would
+meet its response above 2^-10 of the peak, and a run with any such sample
+fails.
 
 Note that the PLL adds a third integrator to the reference pair's loop
 while its integrator runs. With the per-symbol gains k_P, k_I and beta of
