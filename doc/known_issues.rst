@@ -38,12 +38,13 @@ Test                        Stimulus, expected and seen
 ``b2b_freq_ref_reset``      Sequencer startup on the short loop at +100 ppm with
                             ``SEQ_SEG2`` 4,096, the slave's pair 0 held in reset and
                             the master's never started. Expected: every beat of
-                            pairs 1 to 3 right. Seen: slave pair 2's phase word
-                            settles at the wrap and crosses it 59 times in 2,052
-                            DATA symbols, so 1,041 of its 1,937 beats are wrong.
-                            The other five pairs carry 1,906 to 1,937 beats without
-                            an error, the reference is pair 1 with the hold low,
-                            and the PLL's error is 6,726 words (6,711 locked).
+                            pairs 1 to 3 right. Seen: slave pair 3's phase word
+                            settles at the wrap (64,918 at the end) and crosses it
+                            21 times, so pair 3 of both chips never leaves
+                            DFE_EXPORT. Pairs 1 and 2 carry 3,394 and 3,420 beats
+                            without an error, the reference is pair 1 with the hold
+                            low in DATA, and the PLL's error is 6,723 words (6,711
+                            locked).
 ``b2b_duplex_short``        Manual bring-up on the short loop without NEXT. Expected:
                             the full-duplex ERLE within 1 dB of the training ERLE.
                             Seen: 38.1 to 41.7 dB on the master's pairs after 45.6 to
@@ -398,30 +399,37 @@ Clock offset and loop timing
   ECHO_TRAIN then raises the hold and freezes the frequency that E gives at
   that time. A segment 2 shorter than the receiver specification's bound
   (section Loop timing) leaves it unsettled. At +100 ppm with the shortened
-  startup's ``SEQ_SEG2`` of 300, E was 2,564 at the end of segment 2
-  against 6,711 when locked, the slave drifted by about 12,000 words in its
+  startup's ``SEQ_SEG2`` of 300, E was 2,564 at the end of segment 2 against
+  6,711 when locked, the slave drifted by about 12,000 words in its
   ECHO_TRAIN, its reference's second acquisition moved it by about 27,000
   words more during the master's final echo training, and 947 to 1,256 of
   about 1,400 beats were wrong on seven of the eight pairs. In
   ``b2b_data_short`` with ``+PLL`` at no offset, E was 26,450 after 1,000
   FAR_TRAIN symbols, the slave drifted 3.4 symbols during its ECHO_TRAIN,
-  the channel was asked 123,961 times for samples that the master had not
-  yet sent, and 2,415 to 2,748 of the 3,404 beats of every slave pair were
-  wrong. This is why the PLL model is off unless a test sets an offset or
-  ``+PLL``. A lock indication, or a minimum run before a pair can drive the
-  PLL, would remove the bound. The reference rule was left unchanged.
+  and 2,415 to 2,748 of the 3,404 beats of every slave pair were wrong. That
+  run counted 123,961 samples asked for more than two symbols after the
+  newest sample sent, a stricter count than the present one, which looks at
+  the response. This is why the PLL model is off unless a test sets an
+  offset or ``+PLL``. A lock indication, or a minimum run before a pair can
+  drive the PLL, would remove the bound. The reference rule was left
+  unchanged.
 - A phase word that settles within its wander of the wrap crosses it, and
   every crossing moves the pair's samples by a symbol, which the receiver
-  does not follow. In ``b2b_freq_ref_reset`` (seed 1) slave pair 2 ended at
-  316 and crossed the wrap 59 times in 2,052 DATA symbols, and 1,041 of its
-  1,937 beats were wrong. In ``b2b_freq_plus100`` with seed 2 slave pair 2
-  settled at 65,432 with a wander of 934, and pair 2 of both chips never
-  left DFE_EXPORT, while the other six pairs carried 3,392 or more beats
-  without an error. Every lock point depends on the random sampling offsets,
-  so the hazard exists without an offset, but the PLL moves every slave
-  pair's lock point with the reference's. The reference word itself settles
-  at its start value plus the locked error, which crosses the wrap at a
-  negative offset when the word starts near zero.
+  does not follow. A loop starts its word from zero, at the wrap, and the
+  PLL returns the reference word to where it started plus its locked error,
+  while the other pairs of a chip lock within half a symbol of the
+  reference. The PLL model therefore steers the first reference word to half
+  a symbol (receiver specification, section Clock offset back to back).
+  Before it did, four of eight runs lost a pair at the wrap. With it, two of
+  eight runs (the four tests at seed 1, and ``b2b_freq_plus100`` and
+  ``b2b_freq_minus100`` at seeds 2 and 3, all from random start) still lose
+  one: slave pair 3 settles there in ``b2b_freq_ref_reset`` (21 crossings)
+  and in ``b2b_freq_plus100`` at seed 2 (33 crossings), and pair 3 of both
+  chips never leaves DFE_EXPORT. The locked error of 6,711 words moves the
+  centre of the slave's words by 0.1 symbol, so a pair whose sampling offset
+  differs from the reference's by nearly half a symbol still reaches the
+  wrap. A second-order PLL, which returns the reference word to half a
+  symbol exactly, or a receiver that follows a wrap, would remove it.
 - With the reference pair's integrator running, the PLL makes its loop third
   order (receiver specification, section Clock offset back to back). Its
   stability condition needs a detector gain of at least about a fifth of a

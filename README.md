@@ -158,7 +158,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Products and updates per pair and symbol | 768 and 768 | 768 and 768 | `make test` (`ec_counters`) |
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
-| Back to back with the slave's clock at +100 and -100 ppm, short loop, 3 bits, seed 1 | no beat wrong on the 8 pairs (1,907 to 1,939 beats each), PLL error 6,670 and -6,525 words (locked 6,711); with pair 0 started late also none wrong; with the slave's pair 0 held in reset one pair slips at the phase word's wrap (known failure); seed 2 at +100 ppm leaves pair 2 in DFE_EXPORT for the same reason | no beat wrong | `b2b_freq_*` of `make test`, run one by one |
+| Back to back with the slave's clock at +100 and -100 ppm, short loop, 3 bits, segment 2 of 4,096 symbols | seed 1: no beat wrong on the 8 pairs (1,907 to 1,936 beats each), PLL error 6,679 and -6,701 words (locked 6,711), also none with pair 0 started late; with the slave's pair 0 held in reset and at seed 2 (+100 ppm) one pair slips at its phase word's wrap and never reaches DATA; seeds 2 and 3 otherwise pass | no beat wrong | `b2b_freq_*` of `make test`, run one by one from random start |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.01 dB and equal to the model's decoder on every compared pair, no payload beat wrong on any of the 8 pairs (3,404 beats each) | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 224 passed, 0 failed, 8 runs of 8 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
