@@ -57,8 +57,9 @@ not exist yet.
        reference pair, and the slave tracks an offset of up to 100 ppm.
      - b2b_freq_plus100 and b2b_freq_minus100: the short loop at 3 bits with
        the slave's clock 100 ppm fast and slow, through the PLL model of the
-       back-to-back testbench, every beat right. The echo training must end
-       after the PLL has locked, which bounds segment 2 (known issues).
+       back-to-back testbench, every beat right at seed 1. The echo training
+       must end after the PLL has locked, which bounds segment 2, and a pair
+       whose phase word settles at its wrap slips (known issues).
    * - One export frame lost: an end switches after the other's acknowledged
        frame, its only acknowledged frame is lost, and the other end never
        leaves DFE_EXPORT.
