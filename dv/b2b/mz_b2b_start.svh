@@ -42,6 +42,8 @@ class mz_b2b_startup extends mz_b2b_test;
   int mse_max = B2B_SEQ_MSE_MAX;
   int ed_level = -1;
   int export_timeout = B2B_SEQ_EXPORT_TIMEOUT;
+  // Pairs whose sequencer a test starts late or never
+  bit held[B2B_CHIPS][TB_PAIRS];
 
   function new(string name, mz_b2b_env env);
     int late_chip;
@@ -105,10 +107,13 @@ class mz_b2b_startup extends mz_b2b_test;
                        });
     end
 
-    // Stop the timing loop for a run by hand
+    // Stop the timing loop or its integrator for a run by hand
     if ($test$plusargs("NO_TIMING")) begin
       write_ok(c, pair_addr(p, REG_RX_TIMING), 32'h0);
       if (mp >= 0) mz_model_rxd_set_timing(mp, 0, 0, 0);
+    end else if ($test$plusargs("NO_INTEG")) begin
+      write_ok(c, pair_addr(p, REG_RX_TIMING), 32'h0000_040C);
+      if (mp >= 0) mz_model_rxd_set_timing(mp, 12, 4, 0);
     end
 
     // Commit with MODE.MANUAL clear, which also brings in the receive settings
@@ -142,13 +147,17 @@ class mz_b2b_startup extends mz_b2b_test;
     end
   endtask
 
-  // SEQ_CTRL.ENABLE on every pair of one chip
-  task enable_chip(int c);
+  // SEQ_CTRL.ENABLE on one pair, and on every pair of one chip not held back
+  task enable_pair(int c, int p);
     longint unsigned done_cycle;
+    write_at(c, pair_addr(p, REG_SEQ_CTRL), 32'h1, done_cycle);
+    env.ends[c][p].seq_enable_pending = 1;
+    env.ends[c][p].seq_enable_frame   = frame_of(done_cycle);
+  endtask
+
+  task enable_chip(int c);
     for (int p = 0; p < TB_PAIRS; p++) begin
-      write_at(c, pair_addr(p, REG_SEQ_CTRL), 32'h1, done_cycle);
-      env.ends[c][p].seq_enable_pending = 1;
-      env.ends[c][p].seq_enable_frame   = frame_of(done_cycle);
+      if (!held[c][p]) enable_pair(c, p);
     end
   endtask
 
@@ -208,6 +217,7 @@ class mz_b2b_startup extends mz_b2b_test;
   function bit all_in(int state);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
+        if (held[c][p]) continue;
         if (env.ends[c][p].design_state != state) return 0;
         if (env.ends[c][p].model_pair >= 0 && env.ends[c][p].state != state) return 0;
       end
@@ -261,6 +271,7 @@ class mz_b2b_startup extends mz_b2b_test;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[c][p];
+        if (held[c][p]) continue;
         read_ok(c, pair_addr(p, REG_SEQ_STATUS), data);
         check(data[10:8] == 0, $sformatf("%s: SEQ_STATUS.FAIL_CAUSE %0d", e.label, data[10:8]));
         if (e.model_pair < 0) continue;
