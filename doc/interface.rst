@@ -630,7 +630,8 @@ Offset      Name                       Access Fields (range, reset)
 ``0x18C``   ``MON_PWR_E``              RO     Power of e, Q2.30
 ``0x190``   ``MON_PWR_ED``             RO     Energy-detect power of residual_0, Q2.30
 ``0x194``   ``MON_PM_GROWTH``          RO     Bits 23:0, path-metric growth, LSB 2^-8
-``0x1C0``   ``SEQ_QUIET``              RW     Staged. Bits 19:0, symbols (1 to 2^20 - 1, 2048)
+``0x1C0``   ``SEQ_QUIET``              RW     Staged. Bits 19:0, symbols (1 to 2^20 - 1, 2048).
+                                              The slave's guard, and half the master's silence
 ``0x1C4``   ``SEQ_SEG2``               RW     Staged. Bits 19:0 (1 to 2^20 - 1, 16384)
 ``0x1C8``   ``SEQ_SEG3``               RW     Staged. Bits 19:0 (1 to 2^20 - 1, 16384)
 ``0x1CC``   ``SEQ_SEG4``               RW     Staged. Bits 19:0 (1 to 2^20 - 1, 32768)
@@ -638,7 +639,7 @@ Offset      Name                       Access Fields (range, reset)
 ``0x1D4``   ``SEQ_GUARD``              RW     Staged. Bits 15:0, symbols (1024)
 ``0x1D8``   ``SEQ_EXPORT_TIMEOUT``     RW     Staged. Bits 19:0 (1 to 2^20 - 1, 65536)
 ``0x1DC``   ``SEQ_SILENCE_TIMEOUT``    RW     Staged. Bits 19:0 (1 to 2^20 - 1, 524288)
-``0x1E0``   ``SEQ_ED_LEVEL``           RW     Staged. Q2.30 (0x00010000)
+``0x1E0``   ``SEQ_ED_LEVEL``           RW     Staged. Q2.30 (0x00004000)
 ``0x1E4``   ``SEQ_ERLE_MIN``           RW     Staged. Bits 19:0, power ratio (31623)
 ``0x1E8``   ``SEQ_MSE_MAX``            RW     Staged. Q2.30 (0x00040000)
 ``0x1EC``   ``SEQ_LOS_METRIC``         RW     Staged. Bits 23:0, LSB 2^-8 (0x019000)

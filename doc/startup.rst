@@ -75,11 +75,15 @@ that ends:
   ``SEQ_COUNT`` is L - 1. ``SEQ_COUNT`` counts in every mode, and it is 0
   in the first frame after a pair reset.
 - The quiet count includes symbol n. The master moves at the boundary at
-  which the count reaches ``SEQ_QUIET``. The slave moves at the boundary
-  after its first symbol with energy that follows the reach.
+  which the count reaches 2 x ``SEQ_QUIET``. The slave arms at the boundary
+  at which the count reaches ``SEQ_QUIET``, and moves at the boundary after
+  its first symbol with energy that follows.
 - The pair fails with cause 1 at the boundary after the frame whose
   ``SEQ_COUNT`` is ``SEQ_SILENCE_TIMEOUT`` - 1, unless the quiet count has
-  reached ``SEQ_QUIET`` by then.
+  reached the figure of its role by then.
+- The master's segment 3 ends at the boundary after the frame whose
+  ``SEQ_COUNT`` is ``SEQ_SEG3`` - 1. It counts as answered when symbol n
+  has energy.
 - The export count is 0 in the first frame of DFE_EXPORT and increments in
   every frame of DFE_EXPORT and SWITCHOVER. The pair fails with cause 4 at
   the boundary after the frame whose export count is
@@ -126,16 +130,30 @@ the far end's marker.
 Silence and onset
 -----------------
 
-In SILENCE the transmitter is silent. The quiet count starts at 0 when the
-pair enters SILENCE and counts consecutive symbols with ``MON_PWR_ED`` below
-``SEQ_ED_LEVEL``. When it reaches ``SEQ_QUIET``, the master moves to
-ECHO_TRAIN. The slave then waits for onset, the first symbol with
-``MON_PWR_ED`` at or above ``SEQ_ED_LEVEL``, and moves to FAR_TRAIN. If the
-quiet count has not reached ``SEQ_QUIET`` when the segment count reaches
-``SEQ_SILENCE_TIMEOUT``, the pair fails. The slave's wait for onset has no
-time limit, and ``SEQ_STATUS.ONSET_WAIT`` is set during it.
-``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or above
-``SEQ_ED_LEVEL``, in every state.
+In SILENCE the transmitter is silent. A symbol counts as quiet when
+``MON_PWR_ED`` is below ``SEQ_ED_LEVEL``, and as a symbol with energy
+otherwise. The quiet count starts at 0 when the pair enters SILENCE, counts
+consecutive quiet symbols and restarts at 0 at every symbol with energy. It
+is 21 bits wide and saturates.
+
+The slave arms its onset detection when the quiet count reaches
+``SEQ_QUIET``, and ``SEQ_STATUS.ONSET_WAIT`` is then set. Onset is the first
+symbol with energy after that, and the slave moves to FAR_TRAIN. Its wait
+for onset has no time limit. The master moves to ECHO_TRAIN when its quiet
+count reaches 2 x ``SEQ_QUIET``. If the quiet count has not reached the
+figure of the role when ``SEQ_COUNT`` reaches ``SEQ_SILENCE_TIMEOUT``, the
+pair fails, so ``SEQ_SILENCE_TIMEOUT`` must be well above 2 x
+``SEQ_QUIET``. ``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or
+above ``SEQ_ED_LEVEL``, in every state.
+
+The master checks that the slave answers. The slave transmits through its
+final ECHO_TRAIN, which covers the end of the master's segment 3, so the
+master finds energy in the last symbol of segment 3. If that symbol is
+quiet, the master goes back to SILENCE (segment 1) instead of moving to
+ECHO_TRAIN, and starts again from its quiet count. It raises
+``IRQ_STATUS.STATE_CHANGE`` as at every move, and does not fail. A master
+without a far end therefore repeats segments 1 to 3 until the slave answers
+or you clear ``SEQ_CTRL.ENABLE``.
 
 Checks
 ------
@@ -276,8 +294,8 @@ starts at 0 when the pair enters DATA. When
 it reaches ``SEQ_LOS_COUNT``, the pair raises ``IRQ_STATUS.SIGNAL_LOST``,
 increments ``CNT_SIGNAL_LOST`` and moves to SILENCE. Its transmitter goes
 silent, its timing loop clears and its receiver leaves data mode. From there
-the pair trains again as from segment 1, so it starts only after the far end
-has been quiet for ``SEQ_QUIET`` symbols.
+the pair trains again as from segment 1, under the rule of section Return to
+SILENCE.
 
 Lost power covers a far end that was reset or failed, because such an end
 goes silent. Path-metric growth covers a far end that went back to training
@@ -288,6 +306,124 @@ and both ends meet again in segment 1.
 When the pair is the timing reference of a slave chip, leaving DATA this way
 makes it unusable as the reference, and the reference moves as described
 under ``CHIP_CTRL`` in the interface specification.
+
+Return to SILENCE
+-----------------
+
+A pair enters SILENCE when it leaves IDLE (after ``SEQ_CTRL.ENABLE`` is set
+and after a pair reset, which is also the way out of FAIL), when it loses
+the far-end signal in DATA, and when its segment 3 gets no answer. The same
+rule brings both ends back in step after each of these, and after a far end
+that failed, which goes silent like a far end that was reset.
+
+The rule has two parts, both built on the quiet count:
+
+- The slave arms its onset only after the master has been quiet for a guard
+  G = ``SEQ_QUIET``, counted from the slave's own entry to SILENCE. G must
+  be longer than the master's detection time plus a round trip, so a master
+  that is still in DATA or training when the slave enters SILENCE is seen,
+  or has gone silent, before the slave arms.
+- The master stays silent until the slave has been quiet for M = 2 x
+  ``SEQ_QUIET``. M must be at least the slave's detection time plus G plus
+  a round trip, so the master's first ECHO_TRAIN reaches a slave that has
+  armed. With G chosen as below this holds for M = 2G.
+
+The detection time D of an end is the time from the far end's silence at
+its own transmitter to this end's move into SILENCE. In DATA it is the
+one-way delay, plus the decay of ``MON_PWR_ED`` from the far-end power P to
+``SEQ_ED_LEVEL`` (2^``ED_SHIFT`` x ln(P / ``SEQ_ED_LEVEL``) symbols), plus
+``SEQ_LOS_COUNT``. An end in SILENCE or in IDLE is already silent, and its
+detection time is 0. With the round trip T, you must set
+
+  ``SEQ_QUIET`` >= D + T
+
+for the loop with the largest D + T. For the reset values on the short test
+loop, with P = 0x00680000 in DATA (measured in ``b2b_los_master`` by
+``make test``) and T = 66 symbols (the one-way delay is 33 symbols), D is
+33 + 386 + 256 = 675 symbols. The reset value of ``SEQ_QUIET`` (2048) covers
+D + T = 741 symbols with a margin of 1,307 symbols, and M = 4096 covers
+D + G + T = 2789 symbols. Because a weaker far end decays faster, the other
+test loops need less.
+
+``SEQ_GUARD`` must cover the onset detection and a round trip as before.
+The slave's final ECHO_TRAIN reaches the master T plus the slave's onset
+detection after the master's segment 3 starts, and ``MON_PWR_ED`` then
+needs a few symbols to rise, so ``SEQ_SEG3`` must be longer than
+``SEQ_GUARD``. An answering slave is then heard in the last symbol of
+segment 3.
+
+The cases below follow from the rule. A reset end restarts early when it
+leaves IDLE at once, because ``SEQ_CTRL.ENABLE`` stays set through the
+reset, and late when you clear ``SEQ_CTRL.ENABLE`` before the reset and set
+it again after the far end has gone through its own SILENCE.
+
+======================== ==============================================================
+Case                     Course
+======================== ==============================================================
+Master reset in DATA,    The master is silent from the reset. The slave leaves DATA
+early restart            after D, arms G later and waits. The master's quiet count
+                         starts once the slave's silence reaches it and fills to M,
+                         so its ECHO_TRAIN finds the slave armed.
+Master reset in DATA,    As above, but the slave waits for onset until the master
+late restart             leaves IDLE. The master then needs M quiet symbols, which
+                         the silent slave gives at once.
+Slave reset in DATA,     The slave is silent from the reset and counts its guard.
+early restart            The master leaves DATA after D, so the slave's quiet count
+                         restarts at most D + T after its entry and it arms G later.
+                         The master's quiet count fills to M after the slave's
+                         silence reaches it, so it starts after the slave arms.
+Slave reset in DATA,     The master leaves DATA after D, waits M and runs segments 2
+late restart             and 3 with no slave. Its segment 3 ends quiet and it retries
+                         from SILENCE. A slave that enters SILENCE during a
+                         master's ECHO_TRAIN starts its guard only in the master's
+                         silence, and the master's next segment 2 is its onset.
+One-way dropout in DATA  The end that loses the signal leaves DATA after D and goes
+                         silent, and the other end loses it in turn. If the slave
+                         loses first, the master's signal may return while the
+                         slave counts its guard. The master leaves DATA within D + T
+                         of the slave's entry, which is shorter than G, so the
+                         slave arms only on the master's silence and never takes
+                         running DATA as its onset.
+======================== ==============================================================
+
+Energy-detect level
+-------------------
+
+``SEQ_ED_LEVEL`` must lie below the far-end power on every loop and above
+the residual that remains when the far end is silent. That residual is
+noise and NEXT in SILENCE, and in DATA also the echo left by the canceller.
+The reset value, 0x00004000, was chosen from the powers of the test loops
+in the table below. The far-end power of the short loop was measured in
+``b2b_los_master`` (``make test``), and the other loops are scaled from it
+by their received power for the same transmit sequence, computed from the
+test loop tables with the ``RX_GAIN`` of each loop. The residual in the
+last column was measured on the short loop with the shortened echo
+training of the back-to-back tests (6.5 to 6.8 dB of ERLE).
+
+========= ================= ================= =========================
+Loop      Far-end power     Echo power        Residual, short training
+========= ================= ================= =========================
+Short     0x00680000        0x00057000        0x00012000 to 0x00040000
+Medium    0x00069000        0x00057000        not measured
+Reach     0x0002D000        0x00057000        not measured
+Long      0x0000E300        0x0015D000        not measured
+========= ================= ================= =========================
+
+The reset value lies 5.5 dB below the far-end power of the long loop. With
+the 55 dB ERLE of the specification's echo training, the echo left in DATA
+is below 0x00000010 on every loop, far below the level.
+
+If you shorten the echo training, the echo left in DATA can exceed the
+reset value, and a far end that goes silent in DATA is then found only by
+the path-metric monitor. Set the level from what the pair measures:
+
+#. At the ``STATE_CHANGE`` interrupt that ends the pair's last FAR_TRAIN
+   (segment 3 on the master, segment 4 on the slave), read ``MON_PWR_ED``
+   as the far-end power P.
+#. At the ``STATE_CHANGE`` interrupt that ends the final ECHO_TRAIN, read
+   ``MON_PWR_R`` as the residual R.
+#. Write sqrt(P x R), or the reset value if that is lower, to
+   ``SEQ_ED_LEVEL`` and commit it before the pair reaches DATA.
 
 Failure
 -------
