@@ -2111,6 +2111,9 @@ static void test_decoder(void) {
 }
 
 /* Sequencer: one symbol with the export flags clear */
+#define SEQ_SHORT_SEG3 4
+#define SEQ_LOUD 8192
+
 static int seq_step(int pair, int role, int dg0, int res0, int e, int *events) {
   int next;
   mz_model_seq_symbol(pair, role, 0, 0, -1, dg0, res0, e, 0, 0, 0, 0, 0, 0, 0,
@@ -2129,10 +2132,21 @@ static int seq_run(int pair, int role, int state, int res0, int limit,
   return frames;
 }
 
+/* Master's segment 3 with the slave's answer in its last symbol only */
+static int seq_far_answered(int pair, int *next, int *events) {
+  int frames = 0;
+  do {
+    *next = seq_step(pair, MASTER, 0, frames + 1 == SEQ_SHORT_SEG3 ? SEQ_LOUD : 0, 0,
+                     events);
+    frames++;
+  } while (*next == ST_FAR_TRAIN && frames < 100);
+  return frames;
+}
+
 static void seq_short_segments(int pair) {
   mz_model_seq_set(pair, 0x1C0, 3);
   mz_model_seq_set(pair, 0x1C4, 5);
-  mz_model_seq_set(pair, 0x1C8, 4);
+  mz_model_seq_set(pair, 0x1C8, SEQ_SHORT_SEG3);
   mz_model_seq_set(pair, 0x1CC, 6);
   mz_model_seq_set(pair, 0x1D0, 3);
   mz_model_seq_set(pair, 0x1D4, 2);
@@ -2173,22 +2187,24 @@ static void test_sequencer(void) {
   /* Walk a master through every segment with short lengths */
   mz_model_pair_reset(1);
   seq_short_segments(1);
+  mz_model_seq_set(1, 0x1E4, 0);
   check("master leaves IDLE", seq_step(1, MASTER, 0, 0, 0, &events), ST_SILENCE);
   check("segment 1", mz_model_seq_status(1) & 0xF, 1);
   frames = seq_run(1, MASTER, ST_SILENCE, 0, 100, &next, &events);
-  check("master quiet for SEQ_QUIET symbols", frames, 3);
+  check("master quiet for 2 x SEQ_QUIET symbols", frames, 6);
   check("master to ECHO_TRAIN", next, ST_ECHO_TRAIN);
   check("guard in the first symbols", (mz_model_seq_status(1) >> 6) & 1, 1);
   check("guard flag for the receive call", mz_model_seq_guard(1), 1);
   frames = seq_run(1, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   check("segment 2 length", frames, 5);
   check("master to FAR_TRAIN", next, ST_FAR_TRAIN);
-  frames = seq_run(1, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  frames = seq_far_answered(1, &next, &events);
   check("segment 3 length", frames, 4);
+  check("answered segment 3 goes on to ECHO_TRAIN", next, ST_ECHO_TRAIN);
   check("segment 4", mz_model_seq_status(1) & 0xF, 4);
   frames = seq_run(1, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   check("segment 4 length", frames, 6);
-  check("ERLE check passes on equal zero powers", next, ST_DUPLEX_TRAIN);
+  check("ERLE check passes at SEQ_ERLE_MIN 0", next, ST_DUPLEX_TRAIN);
   frames = seq_run(1, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
   check("segment 5 length", frames, 3);
   check("DFE_EXPORT after the MSE check", next, ST_DFE_EXPORT);
@@ -2223,6 +2239,64 @@ static void test_sequencer(void) {
   check("slave onset on the first loud symbol", next, ST_FAR_TRAIN);
   check("slave segment 2", mz_model_seq_status(2) & 0xF, 2);
 
+  /* A loud symbol restarts the slave's guard, which arms only after SEQ_QUIET quiet symbols */
+  mz_model_pair_reset(2);
+  seq_short_segments(2);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("slave quiet for less than its guard", (mz_model_seq_status(2) >> 4) & 1, 0);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("loud symbol before the guard is no onset", next, ST_SILENCE);
+  check("loud symbol reads as ENERGY", (mz_model_seq_status(2) >> 5) & 1, 1);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("guard restarted by the loud symbol", (mz_model_seq_status(2) >> 4) & 1, 0);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("slave arms after SEQ_QUIET quiet symbols", (mz_model_seq_status(2) >> 4) & 1, 1);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("onset once armed", next, ST_FAR_TRAIN);
+
+  /* A loud symbol restarts the master's count of 2 x SEQ_QUIET */
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  for (frames = 0; frames < 5; frames++) seq_step(3, MASTER, 0, 0, 0, &events);
+  next = seq_step(3, MASTER, 0, SEQ_LOUD, 0, &events);
+  check("master stays silent after a loud symbol", next, ST_SILENCE);
+  frames = seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("master needs 2 x SEQ_QUIET quiet symbols after it", frames, 6);
+  check("master to ECHO_TRAIN after the restart", next, ST_ECHO_TRAIN);
+
+  /* An unanswered segment 3 sends the master back to SILENCE without a failure */
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  frames = seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  check("unanswered segment 3 lasts SEQ_SEG3", frames, SEQ_SHORT_SEG3);
+  check("unanswered segment 3 retries from SILENCE", next, ST_SILENCE);
+  check("retry raises no event", events, 0);
+  check("retry in segment 1 without a cause", mz_model_seq_status(3) & 0x70F, 1);
+  frames = seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("retry waits 2 x SEQ_QUIET again", frames, 6);
+  check("retry starts ECHO_TRAIN again", next, ST_ECHO_TRAIN);
+
+  /* The master's silence timeout counts against 2 x SEQ_QUIET */
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  mz_model_seq_set(3, 0x1C0, 25);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  frames = seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("master quiet for 40 symbols against 50 times out", frames, 40);
+  check("master timeout fails", next, ST_FAIL);
+  mz_model_pair_reset(2);
+  seq_short_segments(2);
+  mz_model_seq_set(2, 0x1C0, 25);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  frames = seq_run(2, SLAVE, ST_SILENCE, 0, 60, &next, &events);
+  check("slave arms at 25 quiet symbols and waits", frames, 60);
+  check("slave ONSET_WAIT after 25", (mz_model_seq_status(2) >> 4) & 1, 1);
+  mz_model_pair_reset(3);
+  mz_model_seq_set(3, 0x1C0, 3);
+
   /* Fail by silence timeout and by the ERLE check */
   mz_model_pair_reset(3);
   seq_short_segments(3);
@@ -2240,7 +2314,7 @@ static void test_sequencer(void) {
   seq_step(3, MASTER, 0, 0, 0, &events);
   seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
-  seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  seq_far_answered(3, &next, &events);
   do {
     next = seq_step(3, MASTER, 2000, 1000, 0, &events);
   } while (next == ST_ECHO_TRAIN);
@@ -2257,7 +2331,7 @@ static void test_sequencer(void) {
   seq_step(3, MASTER, 0, 0, 0, &events);
   seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
-  seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  seq_far_answered(3, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   check("ERLE check passes with SEQ_ERLE_MIN 0", next, ST_DUPLEX_TRAIN);
   do {
@@ -2270,7 +2344,7 @@ static void test_sequencer(void) {
   seq_step(3, MASTER, 0, 0, 0, &events);
   seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
-  seq_run(3, MASTER, ST_FAR_TRAIN, 0, 100, &next, &events);
+  seq_far_answered(3, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   seq_run(3, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
   check("MSE check passes at zero error", next, ST_DFE_EXPORT);

@@ -7,6 +7,7 @@
  */
 
 #define SEQ_COUNT_MAX ((1u << 20) - 1u)
+#define SEQ_QUIET_MAX ((1u << 21) - 1u)
 #define SEQ_SEGMENTS 7
 #define MON_GROWTH_MAX ((1u << 24) - 1u)
 #define MON_V_SHIFT 6
@@ -96,7 +97,7 @@ static void seq_config_reset(seq_config *c) {
   c->guard = 1024;
   c->export_timeout = 65536;
   c->silence_timeout = 524288;
-  c->ed_level = 0x00010000u;
+  c->ed_level = 0x00004000u;
   c->erle_min = 31623;
   c->mse_max = 0x00040000u;
   c->los_metric = 0x019000u;
@@ -205,8 +206,14 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
         s->segment = 2;
         return STATE_FAR_TRAIN;
       }
-      s->quiet_count = energy ? 0u : s->quiet_count + 1u;
-      if (s->quiet_count >= c->quiet) {
+      if (energy) {
+        s->quiet_count = 0;
+      } else if (s->quiet_count < SEQ_QUIET_MAX) {
+        s->quiet_count++;
+      }
+
+      /* The master waits twice the slave's guard */
+      if (s->quiet_count >= (role == ROLE_MASTER ? 2u * c->quiet : c->quiet)) {
         if (role == ROLE_MASTER) {
           s->segment = 2;
           return STATE_ECHO_TRAIN;
@@ -229,8 +236,9 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
         return STATE_ECHO_TRAIN;
       }
       if (s->segment == 3 && role == ROLE_MASTER) {
-        s->segment = 4;
-        return STATE_ECHO_TRAIN;
+        /* Retry from SILENCE when the slave did not answer */
+        s->segment = energy ? 4 : 1;
+        return energy ? STATE_ECHO_TRAIN : STATE_SILENCE;
       }
       if (s->state == STATE_ECHO_TRAIN &&
           (uint64_t)s->pwr_d < (uint64_t)c->erle_min * s->pwr_r) {
