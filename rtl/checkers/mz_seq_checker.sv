@@ -3,22 +3,26 @@ module mz_seq_checker
   import mz_pkg::*;
   import mz_ctl_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input frame_t      frame_i,
-    input role_e       role_i,
-    input logic        in_reset_i,
-    input pair_state_e state_i,
-    input logic        move_o,
-    input pair_state_e move_state_o,
-    input logic        fail_o,
-    input fail_cause_e decide_cause,
-    input fail_cause_e fail_cause_q,
-    input segment_e    segment_q,
-    input seq_len_t    count_q,
-    input logic        guard_q,
-    input logic        quiet_done_q,
-    input logic        ack_sent_q
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input frame_t                    frame_i,
+    input role_e                     role_i,
+    input logic                      in_reset_i,
+    input pair_state_e               state_i,
+    input logic                      move_o,
+    input pair_state_e               move_state_o,
+    input logic                      fail_o,
+    input fail_cause_e               decide_cause,
+    input fail_cause_e               fail_cause_q,
+    input segment_e                  segment_q,
+    input seq_len_t                  count_q,
+    input logic                      guard_q,
+    input logic                      quiet_done_q,
+    input logic        [SEQ_LEN_W:0] quiet_next_q,
+    input logic                      cond_en_q,
+    input logic                      energy_q,
+    input seq_cfg_t                  cfg_i,
+    input logic                      ack_sent_q
 );
 
   default clocking cb @(posedge clk_i);
@@ -37,7 +41,7 @@ module mz_seq_checker
       ST_SILENCE:
       return to == ST_FAIL || to == ((role == ROLE_MASTER) ? ST_ECHO_TRAIN : ST_FAR_TRAIN);
       ST_ECHO_TRAIN: return to inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN, ST_FAIL};
-      ST_FAR_TRAIN: return to inside {ST_ECHO_TRAIN, ST_DUPLEX_TRAIN};
+      ST_FAR_TRAIN: return to inside {ST_ECHO_TRAIN, ST_DUPLEX_TRAIN, ST_SILENCE};
       ST_DUPLEX_TRAIN: return to inside {ST_DFE_EXPORT, ST_FAIL};
       ST_DFE_EXPORT: return to inside {ST_SWITCHOVER, ST_FAIL};
       ST_SWITCHOVER: return to inside {ST_DATA, ST_FAIL};
@@ -94,6 +98,41 @@ module mz_seq_checker
   assert property (quiet_done_q |-> state_i == ST_SILENCE)
   else $error("quiet count reached outside SILENCE");
 
+  // Quiet count, guard and retry
+  a_quiet_restart :
+  assert property (cond_en_q && energy_q |=> quiet_next_q == '0)
+  else $error("quiet count kept across a symbol with energy");
+
+  a_master_wait :
+  assert property (move_o && state_i == ST_SILENCE && role_i == ROLE_MASTER &&
+                   move_state_o != ST_FAIL |-> quiet_next_q >= {cfg_i.quiet, 1'b0})
+  else $error("master left SILENCE before 2 x SEQ_QUIET quiet symbols");
+
+  a_slave_armed :
+  assert property (move_o && state_i == ST_SILENCE && role_i == ROLE_SLAVE &&
+                   move_state_o != ST_FAIL |-> quiet_done_q && energy_q)
+  else $error("slave left SILENCE without armed onset and energy");
+
+  a_slave_guard :
+  assert property (role_i == ROLE_SLAVE && !in_reset_i ##1 $rose(
+      quiet_done_q
+  ) |-> $past(
+      quiet_next_q
+  ) >= {1'b0, $past(
+      cfg_i.quiet
+  )})
+  else $error("slave armed before SEQ_QUIET quiet symbols");
+
+  a_retry :
+  assert property (move_o && state_i == ST_FAR_TRAIN && move_state_o == ST_SILENCE |->
+                   role_i == ROLE_MASTER && segment_q == SEG_TRAIN3 && !energy_q)
+  else $error("return to SILENCE from FAR_TRAIN other than an unanswered segment 3");
+
+  a_answered :
+  assert property (move_o && state_i == ST_FAR_TRAIN && role_i == ROLE_MASTER &&
+                   segment_q == SEG_TRAIN3 |-> move_state_o == (energy_q ? ST_ECHO_TRAIN : ST_SILENCE))
+  else $error("master's segment 3 did not follow the answer");
+
   a_ack_sent_clear :
   assert property (move_o && move_state_o == ST_DFE_EXPORT |=> !ack_sent_q)
   else $error("ACK_SENT not cleared on entry to DFE_EXPORT");
@@ -109,5 +148,7 @@ module mz_seq_checker
   cover property (move_o && state_i == ST_DATA);
   c_fail :
   cover property (fail_o);
+  c_retry :
+  cover property (move_o && state_i == ST_FAR_TRAIN && move_state_o == ST_SILENCE);
 
 endmodule

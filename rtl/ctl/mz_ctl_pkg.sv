@@ -320,7 +320,7 @@ package mz_ctl_pkg;
   localparam int unsigned SEQ_GUARD_RESET = 1024;
   localparam int unsigned SEQ_EXPORT_TIMEOUT_RESET = 65536;
   localparam int unsigned SEQ_SILENCE_TIMEOUT_RESET = 524288;
-  localparam int unsigned SEQ_ED_LEVEL_RESET = 'h0001_0000;
+  localparam int unsigned SEQ_ED_LEVEL_RESET = 'h0000_4000;
   localparam int unsigned SEQ_ERLE_MIN_RESET = 31623;
   localparam int unsigned SEQ_MSE_MAX_RESET = 'h0004_0000;
   localparam int unsigned SEQ_LOS_METRIC_RESET = 'h01_9000;

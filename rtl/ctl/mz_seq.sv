@@ -38,11 +38,14 @@ module mz_seq
   // Conditions of the frame are settled in this slot, after the monitors
   localparam slot_t COND_SLOT = slot_t'(46);
   localparam int unsigned LEN_EXT_W = SEQ_LEN_W + 1;
+  localparam int unsigned QUIET_W = SEQ_LEN_W + 1;
   localparam int unsigned ERLE_PROD_W = POWER_W + ERLE_MIN_W;
   localparam seq_len_t LEN_MAX = '1;
+  localparam logic [QUIET_W-1:0] QUIET_MAX = '1;
   localparam logic [SEQ_LOS_COUNT_W-1:0] LOSS_MAX = '1;
 
   typedef logic [LEN_EXT_W-1:0] len_ext_t;
+  typedef logic [QUIET_W-1:0] quiet_t;
 
   logic                              boundary;
   logic                              running;
@@ -51,8 +54,8 @@ module mz_seq
   logic                              cond_en_q;
 
   seq_len_t                          count_q;
-  seq_len_t                          quiet_count_q;
-  seq_len_t                          quiet_next_q;
+  quiet_t                            quiet_count_q;
+  quiet_t                            quiet_next_q;
   logic                              quiet_hit_q;
   logic                              quiet_done_q;
   seq_len_t                          export_count_q;
@@ -77,10 +80,11 @@ module mz_seq
 
   len_ext_t                          count_inc;
   len_ext_t                          export_inc;
-  seq_len_t                          quiet_inc;
+  quiet_t                            quiet_inc;
+  quiet_t                            quiet_target;
   logic        [SEQ_LOS_COUNT_W-1:0] loss_inc;
   seq_len_t                          seg_len;
-  seq_len_t                          quiet_next;
+  quiet_t                            quiet_next;
   logic        [SEQ_LOS_COUNT_W-1:0] loss_next;
   logic                              loss_symbol;
   logic        [    ERLE_PROD_W-1:0] erle_prod;
@@ -165,11 +169,14 @@ module mz_seq
   // Count ahead of the frame boundary
   assign count_inc   = len_ext_t'(count_q) + 1'b1;
   assign export_inc  = len_ext_t'(export_count_q) + 1'b1;
-  assign quiet_inc   = (quiet_count_q == LEN_MAX) ? LEN_MAX : quiet_count_q + 1'b1;
+  assign quiet_inc   = (quiet_count_q == QUIET_MAX) ? QUIET_MAX : quiet_count_q + 1'b1;
   assign quiet_next  = energy_q ? '0 : quiet_inc;
   assign loss_symbol = ~energy_q | growth_high_q;
   assign loss_inc    = (loss_count_q == LOSS_MAX) ? LOSS_MAX : loss_count_q + 1'b1;
   assign loss_next   = loss_symbol ? loss_inc : '0;
+
+  // Wait twice the slave's guard on the master
+  assign quiet_target = (role_i == ROLE_MASTER) ? {cfg_i.quiet, 1'b0} : {1'b0, cfg_i.quiet};
 
   // Settle the conditions of the frame in the condition slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,7 +192,7 @@ module mz_seq
       ffe_start_next_q <= 1'b0;
     end else if (cond_en_q) begin
       quiet_next_q     <= quiet_next;
-      quiet_hit_q      <= (quiet_next >= cfg_i.quiet);
+      quiet_hit_q      <= (quiet_next >= quiet_target);
       loss_next_q      <= loss_next;
       loss_hit_q       <= (loss_next >= cfg_i.los_count);
       seg_end_q        <= (count_inc >= len_ext_t'(seg_len));
@@ -252,9 +259,13 @@ module mz_seq
           if (segment_q == SEG_TRAIN2) begin
             decide_state   = ST_ECHO_TRAIN;
             decide_segment = SEG_TRAIN3;
-          end else if (segment_q == SEG_TRAIN3) begin
+          end else if (segment_q == SEG_TRAIN3 && energy_q) begin
             decide_state   = ST_ECHO_TRAIN;
             decide_segment = SEG_TRAIN4;
+          end else if (segment_q == SEG_TRAIN3) begin
+            // Retry from SILENCE when the slave did not answer
+            decide_state   = ST_SILENCE;
+            decide_segment = SEG_SILENCE;
           end else begin
             decide_state   = ST_DUPLEX_TRAIN;
             decide_segment = SEG_DUPLEX;
