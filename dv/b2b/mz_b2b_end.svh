@@ -96,6 +96,7 @@ class mz_b2b_end;
   longint unsigned reset_frame;
   bit in_pair_reset;
   bit drop_on;
+  bit mute_far;
   int drop_frame = -1;
   bit drop_marker;
   int sent_kind[longint unsigned];

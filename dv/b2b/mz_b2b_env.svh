@@ -78,6 +78,7 @@ class mz_b2b_env;
           next = 0;
           if (channel_on) mz_b2b_adc(c, p, nominal, offset, int'(e.with_next), echo, far, next);
           if (e.drop_on) far = -far;
+          if (e.mute_far) far = 0;
 
           // Add noise at the ADC input, then round and saturate
           noise = $dist_normal(e.noise_seed, 0, B2B_NOISE_SD);

@@ -317,11 +317,19 @@ class mz_b2b_startup extends mz_b2b_test;
   endtask
 endclass
 
-// Pair reset of one end in DATA: both ends lose the link, return to SILENCE
-// and train again, while the other pairs keep their traffic
+// Loss of pair 0 in DATA: a pair reset of one end, restarted at once or
+// late, or a one-way dropout. Both ends return to SILENCE and train again
+// to DATA, while the other pairs keep their traffic.
+localparam int B2B_LOS_QUIET = 512;
+localparam int B2B_LOS_ED_LEVEL = 'h0010_0000;
+localparam int B2B_LOS_LATE = 6000;
+localparam int B2B_LOS_DROPOUT = 1000;
+
 class mz_b2b_loss extends mz_b2b_startup;
   int reset_chip;
   int reset_pair = 0;
+  int late = 0;
+  int dropout_to = -1;
   longint unsigned reset_write_frame;
   longint unsigned hold_frame;
   longint unsigned back_frame;
@@ -330,11 +338,22 @@ class mz_b2b_loss extends mz_b2b_startup;
   int ref_seen[$];
   int hold_seen[$];
 
-  function new(string name, mz_b2b_env env, int reset_chip);
+  // The guard must exceed the detection time of this shortened setup (about
+  // 240 symbols at this level) plus a round trip, so SEQ_QUIET is raised.
+  // The level lies between the residual of the shortened echo training and
+  // the far-end power, as the firmware procedure of the startup
+  // specification would set it.
+  function new(string name, mz_b2b_env env, int reset_chip, int late = 0, int dropout_to = -1);
     super.new(name, env);
     this.reset_chip = reset_chip;
-    budget += longint'(2 * B2B_SEQ_QUIET + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 +
-                       B2B_SEQ_SETTLE + 2 * B2B_SEQ_LOS_COUNT + 600) * TB_SLOTS;
+    this.late = late;
+    this.dropout_to = dropout_to;
+    plan.quiet = B2B_LOS_QUIET;
+    if (ed_level < 0) ed_level = B2B_LOS_ED_LEVEL;
+    void'($value$plusargs("LATE_RESTART=%d", this.late));
+    budget += longint'(6 * B2B_LOS_QUIET + 2 * (plan.seg2 + plan.seg3) + plan.seg4 + plan.seg5 +
+                       B2B_SEQ_SETTLE + 2 * B2B_SEQ_LOS_COUNT + this.late + B2B_LOS_DROPOUT +
+                       600) * TB_SLOTS;
   endfunction
 
   // Slave chip reference and hold in slot 40 of every frame
@@ -408,16 +427,17 @@ class mz_b2b_loss extends mz_b2b_startup;
   task body();
     longint unsigned done_cycle;
     longint unsigned watch_first;
-    logic [31:0] ed_level;
+    logic [31:0] ed_level_read;
     logic [31:0] los_metric;
     logic [31:0] ed_power;
     logic [31:0] growth;
     mz_b2b_end far;
     mz_b2b_end own;
+    mz_b2b_end slave_end;
 
     start_sequencers();
     wait_data(
-        longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+        longint'(2 * plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
     if (!all_in(ST_DATA)) begin
       tb_info("the link never came up, so no pair is reset");
       report_startup();
@@ -428,24 +448,48 @@ class mz_b2b_loss extends mz_b2b_startup;
       for (int p = 0; p < TB_PAIRS; p++) beats_before[c][p] = env.ends[c][p].beats_compared;
     end
 
-    // Reset one pair in DATA and follow the slave chip's reference
+    // Lose pair 0 and follow the slave chip's reference
     own = env.ends[reset_chip][reset_pair];
     far = env.ends[1-reset_chip][reset_pair];
+    slave_end = env.ends[1][reset_pair];
     watch_first = env.frame;
     fork
       watch_reference();
     join_none
     to_slot(2);
-    write_at(reset_chip, pair_addr(reset_pair, REG_PAIR_CMD), 1 << CMD_RESET, done_cycle);
-    reset_write_frame = frame_of(done_cycle);
-    own.pair_reset(reset_write_frame);
-    tb_info($sformatf("%s: pair reset written in frame %0d", own.label, reset_write_frame));
-    frames(3);
-    reload_shaper(reset_chip, reset_pair);
+    if (dropout_to >= 0) begin
+      env.ends[dropout_to][reset_pair].mute_far = 1;
+      reset_write_frame = env.frame;
+      tb_info($sformatf(
+              "%s: far-end signal cut for %0d frames from frame %0d",
+              env.ends[dropout_to][reset_pair].label,
+              B2B_LOS_DROPOUT,
+              reset_write_frame
+              ));
+    end else begin
+      // Clear ENABLE before the reset to restart late
+      if (late > 0) begin
+        write_ok(reset_chip, pair_addr(reset_pair, REG_SEQ_CTRL), 32'h0);
+        if (own.model_pair >= 0) mz_model_seq_set(own.model_pair, int'(REG_SEQ_CTRL), 0);
+      end
+      write_at(reset_chip, pair_addr(reset_pair, REG_PAIR_CMD), 1 << CMD_RESET, done_cycle);
+      reset_write_frame = frame_of(done_cycle);
+      own.pair_reset(reset_write_frame);
+      tb_info($sformatf(
+              "%s: pair reset written in frame %0d, restart %s",
+              own.label,
+              reset_write_frame,
+              late > 0 ? $sformatf(
+                  "%0d frames later", late
+              ) : "at once"
+              ));
+      frames(3);
+      reload_shaper(reset_chip, reset_pair);
+    end
 
-    // Wait for the far end to declare the loss, then for both ends in DATA.
-    // Print the far end's loss monitors against their levels meanwhile.
-    read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_ED_LEVEL), ed_level);
+    // Wait for the far end to declare the loss. Print its loss monitors
+    // against their levels meanwhile.
+    read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_ED_LEVEL), ed_level_read);
     read_ok(1 - reset_chip, pair_addr(reset_pair, REG_SEQ_LOS_METRIC), los_metric);
     while (far.design_state == ST_DATA && env.frame < reset_write_frame + 4 * B2B_SEQ_LOS_COUNT +
            400) begin
@@ -458,23 +502,15 @@ class mz_b2b_loss extends mz_b2b_startup;
                 far.label,
                 env.frame,
                 ed_power,
-                ed_level,
+                ed_level_read,
                 growth,
                 los_metric
                 ));
       end
     end
     check(far.design_state == ST_SILENCE, $sformatf(
-          "%s: in %s, expected SILENCE after the far end's reset",
-          far.label,
-          b2b_state_name(
-              far.design_state
-          )
+          "%s: in %s, expected SILENCE after the loss", far.label, b2b_state_name(far.design_state)
           ));
-    // Hold rises in the reset frame, or in the far end's first frame out of DATA
-    if (reset_chip == 1) hold_frame = reset_write_frame;
-    else if (far.design_state != ST_DATA) hold_frame = far.transition_frames[$];
-    else hold_frame = env.frame;
     tb_info($sformatf(
             "%s: in %s from frame %0d",
             far.label,
@@ -483,13 +519,40 @@ class mz_b2b_loss extends mz_b2b_startup;
             ),
             far.transition_frames[$]
             ));
+
+    // End the dropout, or restart the reset pair late
+    if (dropout_to >= 0) begin
+      while (env.frame < reset_write_frame + B2B_LOS_DROPOUT) frames(1);
+      env.ends[dropout_to][reset_pair].mute_far = 0;
+      tb_info($sformatf("far-end signal restored in frame %0d", env.frame));
+    end else if (late > 0) begin
+      while (env.frame < reset_write_frame + late) frames(1);
+      to_slot(1);
+      write_at(reset_chip, pair_addr(reset_pair, REG_SEQ_CTRL), 32'h1, done_cycle);
+      own.seq_enable_pending = 1;
+      own.seq_enable_frame   = frame_of(done_cycle);
+      tb_info($sformatf("%s: ENABLE set again in frame %0d", own.label, own.seq_enable_frame));
+    end
+
+    // The hold rises in the slave's reset frame, or in its first frame out of DATA
+    if (dropout_to < 0 && reset_chip == 1) hold_frame = reset_write_frame;
+    else begin
+      hold_frame = env.frame;
+      foreach (slave_end.transitions[i]) begin
+        if (slave_end.transition_frames[i] > reset_write_frame &&
+            slave_end.transitions[i] == ST_SILENCE) begin
+          hold_frame = slave_end.transition_frames[i];
+          break;
+        end
+      end
+    end
     wait_data(
-        longint'(2 * plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 + B2B_SEQ_SETTLE));
+        longint'(8 * plan.quiet + 2 * (plan.seg2 + plan.seg3) + plan.seg4 + plan.seg5 +
+                 B2B_SEQ_SETTLE));
     back_frame = env.frame;
-    while (env.ends[1][reset_pair].transition_frames.size() != 0 &&
-           env.ends[1][reset_pair].design_state == ST_DATA &&
-           env.ends[1][reset_pair].transitions[$] == ST_DATA) begin
-      back_frame = env.ends[1][reset_pair].transition_frames[$];
+    while (slave_end.transition_frames.size() != 0 && slave_end.design_state == ST_DATA &&
+           slave_end.transitions[$] == ST_DATA) begin
+      back_frame = slave_end.transition_frames[$];
       break;
     end
     frames(data_symbols);
@@ -504,19 +567,19 @@ class mz_b2b_loss extends mz_b2b_startup;
         logic [31:0] data;
         read_ok(c, pair_addr(p, REG_CNT_SIGNAL_LOST), data);
         tb_info($sformatf(
-                "%s: CNT_SIGNAL_LOST %0d, %0d beats compared after the reset",
+                "%s: CNT_SIGNAL_LOST %0d, %0d beats compared after the loss",
                 e.label,
                 data,
                 e.beats_compared - beats_before[c][p]
                 ));
-        if (p == reset_pair && c != reset_chip) begin
+        if (p == reset_pair && (c != reset_chip || dropout_to >= 0)) begin
           check(data == 1, $sformatf("%s: CNT_SIGNAL_LOST %0d, expected 1", e.label, data));
         end
         if (p != reset_pair) begin
           check(
               e.transitions.size() != 0 && e.transitions[$] == ST_DATA &&
                 e.transition_frames[$] < reset_write_frame,
-              $sformatf("%s: left DATA while another pair was reset", e.label));
+              $sformatf("%s: left DATA while another pair was lost", e.label));
         end
       end
     end

@@ -407,6 +407,15 @@ function automatic mz_b2b_test mz_b2b_make_test(string name, mz_b2b_env env);
     loss = new(name, env, name == "b2b_los_slave");
     return loss;
   end
+  if (name == "b2b_los_master_late" || name == "b2b_los_slave_late") begin
+    loss = new(name, env, name == "b2b_los_slave_late", B2B_LOS_LATE);
+    return loss;
+  end
+  if (name == "b2b_dropout_to_slave" || name == "b2b_dropout_to_master") begin
+    loss =
+        new(name, env, name == "b2b_dropout_to_master", 0, name == "b2b_dropout_to_master" ? 0 : 1);
+    return loss;
+  end
   if (name == "b2b_l2_rate") begin
     rate = new(name, env);
     return rate;

@@ -7,7 +7,7 @@ localparam int FAIL_STAY = 40;
 class mz_tb_seq_fail extends mz_tb_seq_test;
   function new(mz_tb_env env);
     super.new("seq_fail", env);
-    budget = 2600 * TB_SLOTS + 400000;
+    budget = 3000 * TB_SLOTS + 400000;
   endfunction
 
   // Hand a manual state to the sequencer at the next boundary
@@ -152,7 +152,24 @@ class mz_tb_seq_fail extends mz_tb_seq_test;
     expect_fail(3, first + FAIL_SEG, 2);
     return_by_manual(3, ST_ECHO_TRAIN, 2);
 
-    expect_log(0, '{ST_DUPLEX_TRAIN, ST_FAIL});
+    // An unanswered segment 3 is retried from SILENCE and does not fail
+    tb_info("pair 0: unanswered segment 3 returns to SILENCE without FAIL");
+    manual_state(0, ST_FAR_TRAIN, first);
+    frames(urand_range(2, 20));
+    hand_over(0, ST_FAR_TRAIN);
+    expect_state(0, ST_FAR_TRAIN, 3, 0);
+    run_until(0, ST_SILENCE, FAIL_SEG + 4, '{0});
+    check(env.pairs[0].state_since == first + FAIL_SEG, $sformatf(
+          "pair 0: SILENCE from frame %0d, due from frame %0d",
+          env.pairs[0].state_since,
+          first + FAIL_SEG
+          ));
+    cycles(8);
+    expect_state(0, ST_SILENCE, 1, 0);
+    read_expect(pair_addr(0, REG_IRQ_STATUS), 0, 1 << IRQ_FAIL);
+    return_by_reset(0);
+
+    expect_log(0, '{ST_DUPLEX_TRAIN, ST_FAIL, ST_FAR_TRAIN, ST_SILENCE});
     expect_log(1, '{ST_DUPLEX_TRAIN, ST_DFE_EXPORT, ST_FAIL, ST_IDLE});
     expect_log(2, '{ST_DFE_EXPORT, ST_SWITCHOVER, ST_FAIL});
     expect_log(3, '{ST_ECHO_TRAIN, ST_FAIL, ST_ECHO_TRAIN});

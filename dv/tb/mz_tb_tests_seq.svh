@@ -88,16 +88,18 @@ virtual class mz_tb_seq_test extends mz_tb_ec_test;
   endtask
 endclass
 
-// ENABLE, quiet count, master to ECHO_TRAIN, silence timeout, FAIL until a pair reset
+// ENABLE, quiet count, master to ECHO_TRAIN, silence timeout, FAIL until a
+// pair reset, and the master's retry after an unanswered segment 3
 class mz_tb_seq_silence extends mz_tb_seq_test;
   function new(mz_tb_env env);
     super.new("seq_silence", env);
-    budget = 1500 * TB_SLOTS + 300000;
+    budget = 2200 * TB_SLOTS + 300000;
   endfunction
 
   task body();
     int watched[$] = '{0, 2};
     logic [31:0] data;
+    longint unsigned silence_first;
 
     // Quiet pairs 0, 1 and 3, while pair 2 keeps the loud default ramp
     quiet_start('{0, 1, 3});
@@ -111,9 +113,15 @@ class mz_tb_seq_silence extends mz_tb_seq_test;
     expect_state(0, ST_IDLE, 0, 0);
     run_until(0, ST_SILENCE, 4, watched);
     expect_state(0, ST_SILENCE, 1, 0);
-    run_until(0, ST_ECHO_TRAIN, SHORT_QUIET + 8, watched);
+    silence_first = env.pairs[0].state_since;
+    run_until(0, ST_ECHO_TRAIN, 2 * SHORT_QUIET + 8, watched);
     run_until(1, ST_ECHO_TRAIN, 4, watched);
     expect_state(0, ST_ECHO_TRAIN, 2, 0);
+    check(env.pairs[0].state_since == silence_first + 2 * SHORT_QUIET, $sformatf(
+          "pair 0: ECHO_TRAIN from frame %0d, expected 2 x SEQ_QUIET after frame %0d",
+          env.pairs[0].state_since,
+          silence_first
+          ));
     read_expect(pair_addr(0, REG_SEQ_STATUS), 1 << SEQ_GUARD_BIT, 1 << SEQ_GUARD_BIT);
 
     tb_info("silence timeout on the loud pair");
@@ -141,7 +149,15 @@ class mz_tb_seq_silence extends mz_tb_seq_test;
     run_seq(50, '{0, 3});
     expect_state(3, ST_IDLE, 0, 0);
     read_ok(pair_addr(3, REG_SEQ_COUNT), data);
-    expect_log(0, '{ST_SILENCE, ST_ECHO_TRAIN});
+    tb_info("pair 0: unanswered segment 3 returns to SILENCE");
+    run_until(0, ST_SILENCE, 900, watched);
+    expect_state(0, ST_SILENCE, 1, 0);
+    read_expect(pair_addr(0, REG_IRQ_STATUS), 1 << IRQ_STATE_CHANGE,
+                1 << IRQ_STATE_CHANGE | 1 << IRQ_FAIL);
+    run_until(0, ST_ECHO_TRAIN, 2 * SHORT_QUIET + 8, watched);
+    expect_state(0, ST_ECHO_TRAIN, 2, 0);
+
+    expect_log(0, '{ST_SILENCE, ST_ECHO_TRAIN, ST_FAR_TRAIN, ST_SILENCE, ST_ECHO_TRAIN});
     expect_log(2, '{ST_SILENCE, ST_FAIL, ST_SILENCE, ST_FAIL});
     check(env.pairs[3].state_changes == 0, "pair 3 left IDLE without ENABLE");
     check(env.pairs[0].seq_reads_checked > 600, $sformatf(
@@ -149,20 +165,24 @@ class mz_tb_seq_silence extends mz_tb_seq_test;
   endtask
 endclass
 
-// Slave waits for onset past the silence timeout and starts on the far end's energy
+// Slave waits for onset past the silence timeout and starts on the far end's
+// energy, and energy before its guard has passed is no onset
 class mz_tb_seq_slave_onset extends mz_tb_seq_test;
   function new(mz_tb_env env);
     super.new("seq_slave_onset", env);
-    budget = 1500 * TB_SLOTS + 300000;
+    budget = 2200 * TB_SLOTS + 300000;
   endfunction
 
   task body();
     int watched[$] = '{0, 1};
+    logic [31:0] data;
+    longint unsigned last_energy;
+    longint unsigned armed_at;
 
     quiet_start('{0, 1});
     write_ok(REG_CHIP_CTRL, CHIP_CTRL_RESET | 1);
     for (int p = 0; p < 2; p++) begin
-      seq_settings(p, SHORT_QUIET, 120, 150, 400, 400, SHORT_GUARD, 100);
+      seq_settings(p, SHORT_QUIET, 120, 150, 400, 400, SHORT_GUARD, p == 0 ? 100 : 1000);
       write_ok(pair_addr(p, REG_SEQ_ERLE_MIN), 0);
       write_ok(pair_addr(p, REG_RX_FFE_CTRL), 32'h0040_0A0A);
       commit(p);
@@ -170,10 +190,31 @@ class mz_tb_seq_slave_onset extends mz_tb_seq_test;
     frames(2);
     for (int p = 0; p < 2; p++) enable(p);
 
+    // Pair 1 hears a far end from its entry to SILENCE, which must not start it
+    tb_info("pair 1: far-end signal before the slave's guard has passed");
+    env.strobes.channel[1].set_far(FAR_LEVEL / 16);
+    run_seq(SHORT_QUIET + 10, watched);
+    read_expect(pair_addr(1, REG_SEQ_STATUS), 1 << SEQ_ENERGY | 1,
+                1 << SEQ_ENERGY | 1 << SEQ_ONSET_WAIT | 15);
+    env.strobes.channel[1].set_far(0);
+
+    // Pair 1 must arm no sooner than SEQ_QUIET frames after its last energy
     tb_info("slave waits for onset past SEQ_SILENCE_TIMEOUT");
-    run_seq(SHORT_QUIET + 200, watched);
+    last_energy = env.frame;
+    armed_at = 0;
+    for (int f = 0; f < SHORT_QUIET + 200; f++) begin
+      run_seq(1, watched);
+      read_ok(pair_addr(1, REG_SEQ_STATUS), data);
+      if (data[SEQ_ENERGY]) last_energy = env.frame;
+      if (data[SEQ_ONSET_WAIT] && armed_at == 0) armed_at = env.frame;
+    end
     expect_state(0, ST_SILENCE, 1, 0);
     read_expect(pair_addr(0, REG_SEQ_STATUS), 1 << SEQ_ONSET_WAIT, 1 << SEQ_ONSET_WAIT);
+    tb_info($sformatf("pair 1: last energy in frame %0d, armed in frame %0d", last_energy, armed_at
+            ));
+    check(armed_at != 0, "pair 1: never armed after the far end went quiet");
+    check(armed_at >= last_energy + SHORT_QUIET, "pair 1: armed within SEQ_QUIET of energy");
+    expect_state(1, ST_SILENCE, 1, 0);
 
     tb_info("far-end signal on pair 0");
     env.strobes.channel[0].set_far(FAR_LEVEL);
@@ -215,9 +256,15 @@ class mz_tb_seq_erle extends mz_tb_seq_test;
     for (int p = 0; p < 2; p++) enable(p);
 
     tb_info("quiet, preliminary echo training, far training, final echo training");
-    run_until(0, ST_ECHO_TRAIN, 80, watched);
+    run_until(0, ST_ECHO_TRAIN, 140, watched);
     run_until(0, ST_FAR_TRAIN, 1510, watched);
-    run_until(0, ST_ECHO_TRAIN, 110, watched);
+
+    // Answer for the slave at the end of segment 3, briefly, so that the far
+    // end's power adds little to the residual of the final echo training
+    run_seq(80, watched);
+    for (int p = 0; p < 2; p++) env.strobes.channel[p].set_far(FAR_LEVEL / 8);
+    run_until(0, ST_ECHO_TRAIN, 30, watched);
+    for (int p = 0; p < 2; p++) env.strobes.channel[p].set_far(0);
     expect_state(0, ST_ECHO_TRAIN, 4, 0);
     run_until(0, ST_DUPLEX_TRAIN, 2510, watched);
     cycles(8);
