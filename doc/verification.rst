@@ -516,19 +516,26 @@ Test                         What it checks                                     
                              one of ``MON_PWR_ED``.
 ``seq_silence``              ``ENABLE`` on three pairs of a master chip, the quiet      IDLE to SILENCE, quiet count, master's
                              count on two quiet pairs and their move to ECHO_TRAIN with move to ECHO_TRAIN, silence timeout,
-                             the guard. The pair on the loud ramp fails by the silence  FAIL and its cause, ``IRQ_STATUS.FAIL``
-                             timeout (cause 1, ``IRQ_STATUS.FAIL``, ``irq_o``), stays
-                             in FAIL for 100 frames, and starts again from IDLE after a
-                             pair reset. A pair without ``ENABLE`` stays in IDLE.
+                             the guard, 2 x ``SEQ_QUIET`` frames after SILENCE. The     FAIL and its cause, ``IRQ_STATUS.FAIL``,
+                             pair on the loud ramp fails by the silence timeout         retry after an unanswered segment 3
+                             (cause 1, ``IRQ_STATUS.FAIL``, ``irq_o``), stays in FAIL
+                             for 100 frames, and starts again from IDLE after a pair
+                             reset. A pair without ``ENABLE`` stays in IDLE. Pair 0
+                             gets no answer in segment 3, returns to SILENCE without
+                             ``IRQ_STATUS.FAIL`` and starts ECHO_TRAIN again.
                              State, ``SEQ_STATUS``, ``SEQ_COUNT`` and three monitors
                              read in every frame.
 ``seq_slave_onset``          Slave chip on quiet channels, waiting for onset 200 frames Slave onset by energy detect,
                              past ``SEQ_SILENCE_TIMEOUT`` with ``ONSET_WAIT``, then a   ``ONSET_WAIT``, ``ENERGY``, guard, slave
-                             far-end 2-PAM source on one pair, FAR_TRAIN, the final     segments 2 to 4, ``FFE_ON``
-                             ECHO_TRAIN and the second FAR_TRAIN. The other pair keeps
-                             waiting.
+                             far-end 2-PAM source on one pair, FAR_TRAIN, the final     segments 2 to 4, ``FFE_ON``, the
+                             ECHO_TRAIN and the second FAR_TRAIN. The other pair hears  slave's guard
+                             a far end from its entry to SILENCE, stays in SILENCE, and
+                             sets ``ONSET_WAIT`` no sooner than ``SEQ_QUIET`` frames
+                             after its last frame with ``ENERGY``.
 ``seq_erle``                 Two pairs of a master chip on the short echo loop through  ERLE check, monitors, master segments 1
-                             segments 1 to 4 (1,500, 100 and 2,500 symbols). Pair 0     to 5, FAIL cause 2
+                             segments 1 to 4 (1,500, 100 and 2,500 symbols), with a     to 5, FAIL cause 2
+                             far-end source in the last 20 symbols of segment 3 as
+                             the slave's answer. Pair 0
                              passes ``SEQ_ERLE_MIN`` 10 into DUPLEX_TRAIN, pair 1
                              fails 1,000,000 with cause 2. Monitors read in every
                              frame.
@@ -539,7 +546,8 @@ Test                         What it checks                                     
                              export bank loaded from its feedback taps and fails at the
                              export timeout (cause 4), pair 2 fails at the export
                              timeout in SWITCHOVER, and pair 3 fails the ERLE check
-                             (cause 2). Each move is due in the frame that the segment
+                             (cause 2). Pair 0, handed FAR_TRAIN (segment 3) on its
+                             quiet channel, returns to SILENCE without FAIL. Each move is due in the frame that the segment
                              or export count gives. ``IRQ_STATUS.FAIL`` read in slot 44
                              before and slot 0 of the first FAIL frame, ``irq_o`` low
                              in slot 0 and high in slot 1, ``IRQ_SUMMARY`` in slot 4,
@@ -811,7 +819,8 @@ one frame. NEXT is off unless you add ``+NEXT``.
 =========================== ================ =============================================
 Register                    Value            Reason
 =========================== ================ =============================================
-``SEQ_QUIET``               64
+``SEQ_QUIET``               64, 512 in the   The loss tests need a guard longer than the
+                            loss tests       detection time plus a round trip
 ``SEQ_SEG2``                300              Not checked, and below the echo canceller's
                                              384-symbol hold, so it does not train
 ``SEQ_SEG3``, ``SEQ_SEG4``  3,000
@@ -925,9 +934,16 @@ Test                      What it checks
                           with the other chip's ``SEQ_SEG5`` 1,500 symbols longer,
                           so that the frames of the two ends arrive in the other
                           order
-``b2b_los_*``             Startup to DATA, 600 DATA symbols, then ``PAIR_CMD.RESET``
-                          of pair 0 on the master (``_master``) or the slave. The far end
-                          must return to SILENCE with ``CNT_SIGNAL_LOST`` 1, both
+``b2b_los_*``,            Startup to DATA, 600 DATA symbols, then ``PAIR_CMD.RESET``
+``b2b_dropout_*``         of pair 0 on the master (``_master``) or the slave, which
+                          leaves IDLE at once or, in ``_late``, 6,000 frames later
+                          with ``SEQ_CTRL.ENABLE`` cleared meanwhile. The dropout
+                          tests instead cut the far-end signal to one chip for
+                          1,000 frames. ``SEQ_QUIET`` is 512 and ``SEQ_ED_LEVEL``
+                          0x00100000, above the residual of the shortened echo
+                          training. The end that loses the signal
+                          must return to SILENCE with ``CNT_SIGNAL_LOST`` 1 (both
+                          ends in the dropout tests), both
                           ends must reach DATA again with no FAIL, and pairs 1 to
                           3 must stay in DATA, pair 1 bit-exact with the model.
                           On the slave chip ``pll_ref_pair_o`` and
