@@ -371,10 +371,11 @@ static void rxd_export_bit(rxd_model *r, int pair, int state, int a) {
                  history_bit(r->descrambler, TRAIN_BITS);
 
   r->descrambler = ((r->descrambler << 1) | s) & TRAIN_MASK;
-  r->window = (r->window << 1) | bit;
 
+  /* Only the bits that the deframer takes enter the sync window */
   if (r->rx_data || r->far_marker) return;
   if (state != STATE_DFE_EXPORT && state != STATE_SWITCHOVER) return;
+  r->window = (r->window << 1) | bit;
   rxd_deframe(r, bit);
 }
 
