@@ -97,6 +97,7 @@ class mz_b2b_end;
   bit in_pair_reset;
   bit drop_on;
   bit mute_far;
+  bit map_hold_far;
   int drop_frame = -1;
   bit drop_marker;
   int sent_kind[longint unsigned];
@@ -253,9 +254,8 @@ class mz_b2b_end;
       tx_rate_index = -1;
     end
     beat = tx_beat_valid ? tx_beat & ((1 << tx_bits) - 1) : 0;
-    mz_model_tx_symbol(model_pair, state, tx_bits, mz_model_rxd_export_status(model_pair) & 1,
-                       int'(tx_beat_valid), beat, 0, model_x, dac[0], dac[1], dac[2], dac[3],
-                       tx_data);
+    mz_model_tx_symbol(model_pair, state, tx_bits, int'(map_hold_far), int'(tx_beat_valid), beat, 0,
+                       model_x, dac[0], dac[1], dac[2], dac[3], tx_data);
     if (tx_data != 0 && model_tx_data == 0) begin
       tb_info($sformatf("%s: model sends DATA symbols from symbol %0d", label, n + 1));
     end
@@ -593,7 +593,8 @@ class mz_b2b_end;
       ST_IDLE: return to == ST_SILENCE;
       ST_SILENCE: return to == ST_ECHO_TRAIN || to == ST_FAR_TRAIN || to == ST_FAIL;
       ST_ECHO_TRAIN: return to == ST_FAR_TRAIN || to == ST_DUPLEX_TRAIN || to == ST_FAIL;
-      ST_FAR_TRAIN: return to == ST_ECHO_TRAIN || to == ST_DUPLEX_TRAIN;
+      ST_FAR_TRAIN:
+      return to == ST_ECHO_TRAIN || to == ST_DUPLEX_TRAIN || (chip == 0 && to == ST_SILENCE);
       ST_DUPLEX_TRAIN: return to == ST_DFE_EXPORT || to == ST_FAIL;
       ST_DFE_EXPORT: return to == ST_SWITCHOVER || to == ST_FAIL;
       ST_SWITCHOVER: return to == ST_DATA || to == ST_FAIL;
@@ -823,6 +824,14 @@ class mz_b2b_end;
     real model_y;
     int  beat;
     int  beat_bits;
+
+    // Keep HOLD_FAR as the transmitter's map slot sees it, before the bit of
+    // symbol n is deframed. The move into DFE_EXPORT has cleared it already,
+    // while the model clears it only with the first symbol of DFE_EXPORT.
+    map_hold_far = 0;
+    if (model_pair >= 0 && !(state == ST_DFE_EXPORT && state_since == n)) begin
+      map_hold_far = mz_model_rxd_export_status(model_pair) & 1;
+    end
 
     // Run the fixed-point model, then its float chain on the same samples and
     // the model transmitter's x(n)

@@ -444,8 +444,21 @@ class mz_b2b_loss extends mz_b2b_startup;
       return;
     end
     frames(data_symbols);
+
+    // Print the loss monitors of every pair before the loss
     for (int c = 0; c < B2B_CHIPS; c++) begin
-      for (int p = 0; p < TB_PAIRS; p++) beats_before[c][p] = env.ends[c][p].beats_compared;
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        beats_before[c][p] = env.ends[c][p].beats_compared;
+        read_ok(c, pair_addr(p, REG_MON_PWR_ED), ed_power);
+        read_ok(c, pair_addr(p, REG_MON_PM_GROWTH), growth);
+        tb_info($sformatf(
+                "%s: MON_PWR_ED 0x%08h, MON_PM_GROWTH 0x%06h after %0d DATA symbols",
+                env.ends[c][p].label,
+                ed_power,
+                growth,
+                data_symbols
+                ));
+      end
     end
 
     // Lose pair 0 and follow the slave chip's reference
