@@ -2112,7 +2112,9 @@ static void test_decoder(void) {
 
 /* Sequencer: one symbol with the export flags clear */
 #define SEQ_SHORT_SEG3 4
+#define SEQ_SHORT_SEG5 3
 #define SEQ_LOUD 8192
+#define SEQ_LEVEL_RESET 0x4000
 
 static int seq_step(int pair, int role, int dg0, int res0, int e, int *events) {
   int next;
@@ -2132,15 +2134,30 @@ static int seq_run(int pair, int role, int state, int res0, int limit,
   return frames;
 }
 
-/* Master's segment 3 with the slave's answer in its last symbol only */
-static int seq_far_answered(int pair, int *next, int *events) {
+/* Smallest residual that lifts MON_PWR_ED to the reset level, so that the
+   next quiet symbol is below it again */
+static int seq_answer_res(int pair) {
+  int64_t power = (uint32_t)mz_model_seq_monitor(pair, MZ_MODEL_MON_PWR_ED);
+  int res = 0;
+  while (power + ((((int64_t)res * res) >> 6) - power) / 64 < SEQ_LEVEL_RESET && res < SEQ_LOUD) {
+    res++;
+  }
+  return res;
+}
+
+/* A segment with the far end heard in its last symbol only */
+static int seq_run_answered(int pair, int role, int state, int len, int e, int *next,
+                            int *events) {
   int frames = 0;
   do {
-    *next = seq_step(pair, MASTER, 0, frames + 1 == SEQ_SHORT_SEG3 ? SEQ_LOUD : 0, 0,
-                     events);
+    *next = seq_step(pair, role, 0, frames + 1 == len ? seq_answer_res(pair) : 0, e, events);
     frames++;
-  } while (*next == ST_FAR_TRAIN && frames < 100);
+  } while (*next == state && frames < 100);
   return frames;
+}
+
+static int seq_far_answered(int pair, int *next, int *events) {
+  return seq_run_answered(pair, MASTER, ST_FAR_TRAIN, SEQ_SHORT_SEG3, 0, next, events);
 }
 
 static void seq_short_segments(int pair) {
@@ -2148,7 +2165,7 @@ static void seq_short_segments(int pair) {
   mz_model_seq_set(pair, 0x1C4, 5);
   mz_model_seq_set(pair, 0x1C8, SEQ_SHORT_SEG3);
   mz_model_seq_set(pair, 0x1CC, 6);
-  mz_model_seq_set(pair, 0x1D0, 3);
+  mz_model_seq_set(pair, 0x1D0, SEQ_SHORT_SEG5);
   mz_model_seq_set(pair, 0x1D4, 2);
   mz_model_seq_set(pair, 0x1DC, 40);
   mz_model_seq_set(pair, 0x1F0, 4);
@@ -2205,7 +2222,7 @@ static void test_sequencer(void) {
   frames = seq_run(1, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   check("segment 4 length", frames, 6);
   check("ERLE check passes at SEQ_ERLE_MIN 0", next, ST_DUPLEX_TRAIN);
-  frames = seq_run(1, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
+  frames = seq_run_answered(1, MASTER, ST_DUPLEX_TRAIN, SEQ_SHORT_SEG5, 0, &next, &events);
   check("segment 5 length", frames, 3);
   check("DFE_EXPORT after the MSE check", next, ST_DFE_EXPORT);
   check("export entry event", events, MZ_MODEL_SEQ_EXPORT_ENTRY);
@@ -2279,6 +2296,32 @@ static void test_sequencer(void) {
   check("retry waits 2 x SEQ_QUIET again", frames, 6);
   check("retry starts ECHO_TRAIN again", next, ST_ECHO_TRAIN);
 
+  /* A quiet DUPLEX_TRAIN sends the master back to SILENCE ahead of the MSE check */
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_far_answered(3, &next, &events);
+  mz_model_seq_set(3, 0x1E4, 0);
+  seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  mz_model_seq_set(3, 0x1E8, 0);
+  frames = seq_run(3, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
+  check("quiet DUPLEX_TRAIN lasts SEQ_SEG5", frames, SEQ_SHORT_SEG5);
+  check("quiet DUPLEX_TRAIN returns to SILENCE", next, ST_SILENCE);
+  check("quiet DUPLEX_TRAIN is no failure", (mz_model_seq_status(3) >> 8) & 7, 0);
+  mz_model_seq_set(3, 0x1E8, 0x00040000);
+  mz_model_seq_set(3, 0x1E4, 31623);
+
+  /* A quiet segment 2 sends the slave back at SEQ_COUNT = SEQ_GUARD + 2^ED_SHIFT */
+  mz_model_pair_reset(2);
+  seq_short_segments(2);
+  mz_model_seq_set(2, 0x1C4, 100);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  seq_run(2, SLAVE, ST_SILENCE, 0, 100, &next, &events);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("slave onset for the segment 2 check", next, ST_FAR_TRAIN);
+  frames = seq_run(2, SLAVE, ST_FAR_TRAIN, 0, 200, &next, &events);
+  check("slave checks the master at SEQ_GUARD + 2^ED_SHIFT", frames, 2 + 64 + 1);
+  check("quiet segment 2 returns the slave to SILENCE", next, ST_SILENCE);
+  mz_model_seq_set(2, 0x1C4, 5);
+
   /* The master's silence timeout counts against 2 x SEQ_QUIET */
   mz_model_pair_reset(3);
   seq_short_segments(3);
@@ -2334,9 +2377,7 @@ static void test_sequencer(void) {
   seq_far_answered(3, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   check("ERLE check passes with SEQ_ERLE_MIN 0", next, ST_DUPLEX_TRAIN);
-  do {
-    next = seq_step(3, MASTER, 0, 0, 20000, &events);
-  } while (next == ST_DUPLEX_TRAIN);
+  seq_run_answered(3, MASTER, ST_DUPLEX_TRAIN, SEQ_SHORT_SEG5, 20000, &next, &events);
   check("MSE check fails above SEQ_MSE_MAX", next, ST_FAIL);
   check("cause 3", (mz_model_seq_status(3) >> 8) & 7, 3);
 
@@ -2346,7 +2387,7 @@ static void test_sequencer(void) {
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   seq_far_answered(3, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
-  seq_run(3, MASTER, ST_DUPLEX_TRAIN, 0, 100, &next, &events);
+  seq_run_answered(3, MASTER, ST_DUPLEX_TRAIN, SEQ_SHORT_SEG5, 0, &next, &events);
   check("MSE check passes at zero error", next, ST_DFE_EXPORT);
   mz_model_seq_symbol(3, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 1, 0,
                       &next, &events);
@@ -2408,7 +2449,7 @@ static void test_sequencer(void) {
                       &next, &events);
   check("segment 4 once MANUAL clears in the slave's FAR_TRAIN",
         mz_model_seq_status(3) & 0xF, 4);
-  seq_run(3, SLAVE, ST_FAR_TRAIN, 0, 100, &next, &events);
+  seq_run_answered(3, SLAVE, ST_FAR_TRAIN, 5, 0, &next, &events);
   check("slave's segment 4 goes on to DUPLEX_TRAIN", next, ST_DUPLEX_TRAIN);
 
   /* Growth monitor: zero in the first data frame, then the growth given */

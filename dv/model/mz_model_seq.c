@@ -183,6 +183,15 @@ static int segment_of(int state, int role) {
   }
 }
 
+/* Segments in which the far end must transmit */
+static int seq_far_segment(const seq_model *s, int role) {
+  if (role == ROLE_MASTER) {
+    return (s->state == STATE_FAR_TRAIN && s->segment == 3) ||
+           s->state == STATE_DUPLEX_TRAIN;
+  }
+  return s->state == STATE_FAR_TRAIN && (s->segment == 2 || s->segment == 4);
+}
+
 static int seq_fail(seq_model *s, int cause) {
   s->fail_cause = cause;
   return STATE_FAIL;
@@ -193,7 +202,14 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
                     int hold_far, int far_ack, int far_marker, int ack_sent,
                     int rx_data, int tx_data, int *events) {
   int last = s->count + 1u >= c->seg_len[s->segment < SEQ_SEGMENTS ? s->segment : 0];
+  int far_due = last || s->count == c->guard + (1u << c->ed_shift);
   int next;
+
+  /* Go back to SILENCE when a far-end check finds the line quiet */
+  if (seq_far_segment(s, role) && far_due && !energy) {
+    s->segment = 1;
+    return STATE_SILENCE;
+  }
 
   switch (s->state) {
     case STATE_IDLE:
@@ -236,9 +252,8 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
         return STATE_ECHO_TRAIN;
       }
       if (s->segment == 3 && role == ROLE_MASTER) {
-        /* Retry from SILENCE when the slave did not answer */
-        s->segment = energy ? 4 : 1;
-        return energy ? STATE_ECHO_TRAIN : STATE_SILENCE;
+        s->segment = 4;
+        return STATE_ECHO_TRAIN;
       }
       if (s->state == STATE_ECHO_TRAIN &&
           (uint64_t)s->pwr_d < (uint64_t)c->erle_min * s->pwr_r) {
