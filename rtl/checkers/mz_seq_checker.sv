@@ -22,6 +22,9 @@ module mz_seq_checker
     input logic                      cond_en_q,
     input logic                      energy_q,
     input seq_cfg_t                  cfg_i,
+    input logic                      far_segment,
+    input logic                      far_check_q,
+    input logic                      seg_end_q,
     input logic                      ack_sent_q
 );
 
@@ -42,7 +45,7 @@ module mz_seq_checker
       return to == ST_FAIL || to == ((role == ROLE_MASTER) ? ST_ECHO_TRAIN : ST_FAR_TRAIN);
       ST_ECHO_TRAIN: return to inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN, ST_FAIL};
       ST_FAR_TRAIN: return to inside {ST_ECHO_TRAIN, ST_DUPLEX_TRAIN, ST_SILENCE};
-      ST_DUPLEX_TRAIN: return to inside {ST_DFE_EXPORT, ST_FAIL};
+      ST_DUPLEX_TRAIN: return to inside {ST_DFE_EXPORT, ST_FAIL, ST_SILENCE};
       ST_DFE_EXPORT: return to inside {ST_SWITCHOVER, ST_FAIL};
       ST_SWITCHOVER: return to inside {ST_DATA, ST_FAIL};
       ST_DATA: return to == ST_SILENCE;
@@ -124,14 +127,14 @@ module mz_seq_checker
   else $error("slave armed before SEQ_QUIET quiet symbols");
 
   a_retry :
-  assert property (move_o && state_i == ST_FAR_TRAIN && move_state_o == ST_SILENCE |->
-                   role_i == ROLE_MASTER && segment_q == SEG_TRAIN3 && !energy_q)
-  else $error("return to SILENCE from FAR_TRAIN other than an unanswered segment 3");
+  assert property (move_o && state_i inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN} &&
+                   move_state_o == ST_SILENCE |-> far_segment && !energy_q &&
+                   (far_check_q || seg_end_q))
+  else $error("return to SILENCE from training other than a quiet far-end check");
 
-  a_answered :
-  assert property (move_o && state_i == ST_FAR_TRAIN && role_i == ROLE_MASTER &&
-                   segment_q == SEG_TRAIN3 |-> move_state_o == (energy_q ? ST_ECHO_TRAIN : ST_SILENCE))
-  else $error("master's segment 3 did not follow the answer");
+  a_far_heard :
+  assert property (move_o && far_segment && move_state_o != ST_SILENCE |-> energy_q)
+  else $error("training went on past a far-end check with the line quiet");
 
   a_ack_sent_clear :
   assert property (move_o && move_state_o == ST_DFE_EXPORT |=> !ack_sent_q)

@@ -66,6 +66,7 @@ module mz_seq
   logic                              silence_end_q;
   logic                              export_end_q;
   logic                              guard_next_q;
+  logic                              far_check_q;
   logic                              ffe_start_next_q;
   logic                              energy_q;
   logic                              energy_now;
@@ -102,14 +103,16 @@ module mz_seq
   logic                              ffe_start;
   logic                              unused_status;
   logic                              unused_cfg;
+  len_ext_t                          far_check_count;
+  logic                              far_segment;
+  logic                              far_quiet;
 
   assign boundary = frame_i.last;
   assign running = enable_i & ~manual_i & ~in_reset_i;
   assign unused_status = ^{tcs_status_i.rx_data_index, tcs_status_i.locked,
                            tcs_status_i.deframer, tcs_status_i.far_bits};
   assign unused_cfg = ^{cfg_i.ffe_ref_tap, cfg_i.ffe_mu_shift, cfg_i.ffe_ref_value,
-                        cfg_i.dfe_mu_shift, cfg_i.kp, cfg_i.ki, cfg_i.i_en, cfg_i.mon_shift,
-                        cfg_i.ed_shift};
+                        cfg_i.dfe_mu_shift, cfg_i.kp, cfg_i.ki, cfg_i.i_en, cfg_i.mon_shift};
 
   // A state starts afresh after a change and after a pair reset
   assign state_change = (state_d_i != state_i);
@@ -175,6 +178,9 @@ module mz_seq
   assign loss_inc    = (loss_count_q == LOSS_MAX) ? LOSS_MAX : loss_count_q + 1'b1;
   assign loss_next   = loss_symbol ? loss_inc : '0;
 
+  // Check the far end once its signal and MON_PWR_ED have had time to rise
+  assign far_check_count = len_ext_t'(cfg_i.guard) + (len_ext_t'(1) << cfg_i.ed_shift);
+
   // Wait twice the slave's guard on the master
   assign quiet_target = (role_i == ROLE_MASTER) ? {cfg_i.quiet, 1'b0} : {1'b0, cfg_i.quiet};
 
@@ -189,6 +195,7 @@ module mz_seq
       silence_end_q    <= 1'b0;
       export_end_q     <= 1'b0;
       guard_next_q     <= 1'b0;
+      far_check_q      <= 1'b0;
       ffe_start_next_q <= 1'b0;
     end else if (cond_en_q) begin
       quiet_next_q     <= quiet_next;
@@ -199,6 +206,7 @@ module mz_seq
       silence_end_q    <= (count_inc >= len_ext_t'(cfg_i.silence_timeout));
       export_end_q     <= (export_inc >= len_ext_t'(cfg_i.export_timeout));
       guard_next_q     <= (count_inc < len_ext_t'(cfg_i.guard));
+      far_check_q      <= (len_ext_t'(count_q) == far_check_count);
       ffe_start_next_q <= (count_inc == len_ext_t'(cfg_i.ffe_start));
     end
   end
@@ -208,6 +216,12 @@ module mz_seq
   assign export_done = tcs_status_i.hold_far & ack_seen &
                        (tcs_status_i.far_ack | tcs_status_i.far_marker);
   assign quiet_reached = quiet_done_q | quiet_hit_q;
+
+  // Segments in which the far end must be heard
+  assign far_segment = (role_i == ROLE_MASTER) ?
+      ((state_i == ST_FAR_TRAIN && segment_q == SEG_TRAIN3) || state_i == ST_DUPLEX_TRAIN) :
+      (state_i == ST_FAR_TRAIN && (segment_q == SEG_TRAIN2 || segment_q == SEG_TRAIN4));
+  assign far_quiet = far_segment & (far_check_q | seg_end_q) & ~energy_q;
 
   always_comb begin
     decide         = 1'b0;
@@ -254,18 +268,18 @@ module mz_seq
         end
       end
       ST_FAR_TRAIN: begin
-        if (seg_end_q) begin
+        if (far_quiet) begin
+          decide         = 1'b1;
+          decide_state   = ST_SILENCE;
+          decide_segment = SEG_SILENCE;
+        end else if (seg_end_q) begin
           decide = 1'b1;
           if (segment_q == SEG_TRAIN2) begin
             decide_state   = ST_ECHO_TRAIN;
             decide_segment = SEG_TRAIN3;
-          end else if (segment_q == SEG_TRAIN3 && energy_q) begin
+          end else if (segment_q == SEG_TRAIN3) begin
             decide_state   = ST_ECHO_TRAIN;
             decide_segment = SEG_TRAIN4;
-          end else if (segment_q == SEG_TRAIN3) begin
-            // Retry from SILENCE when the slave did not answer
-            decide_state   = ST_SILENCE;
-            decide_segment = SEG_SILENCE;
           end else begin
             decide_state   = ST_DUPLEX_TRAIN;
             decide_segment = SEG_DUPLEX;
@@ -273,7 +287,11 @@ module mz_seq
         end
       end
       ST_DUPLEX_TRAIN: begin
-        if (seg_end_q) begin
+        if (far_quiet) begin
+          decide         = 1'b1;
+          decide_state   = ST_SILENCE;
+          decide_segment = SEG_SILENCE;
+        end else if (seg_end_q) begin
           decide = 1'b1;
           if (mse_ok_q) begin
             decide_state   = ST_DFE_EXPORT;
