@@ -81,9 +81,9 @@ that ends:
 - The pair fails with cause 1 at the boundary after the frame whose
   ``SEQ_COUNT`` is ``SEQ_SILENCE_TIMEOUT`` - 1, unless the quiet count has
   reached the figure of its role by then.
-- The master's segment 3 ends at the boundary after the frame whose
-  ``SEQ_COUNT`` is ``SEQ_SEG3`` - 1. It counts as answered when symbol n
-  has energy.
+- A far-end check is made at the boundary after the frame whose
+  ``SEQ_COUNT`` is ``SEQ_GUARD`` + 2^``ED_SHIFT``, and at the boundary that
+  ends the segment. It passes when symbol n has energy.
 - The export count is 0 in the first frame of DFE_EXPORT and increments in
   every frame of DFE_EXPORT and SWITCHOVER. The pair fails with cause 4 at
   the boundary after the frame whose export count is
@@ -146,14 +146,26 @@ pair fails, so ``SEQ_SILENCE_TIMEOUT`` must be well above 2 x
 ``SEQ_QUIET``. ``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or
 above ``SEQ_ED_LEVEL``, in every state.
 
-The master checks that the slave answers. The slave transmits through its
-final ECHO_TRAIN, which covers the end of the master's segment 3, so the
-master finds energy in the last symbol of segment 3. If that symbol is
-quiet, the master goes back to SILENCE (segment 1) instead of moving to
-ECHO_TRAIN, and starts again from its quiet count. It raises
-``IRQ_STATUS.STATE_CHANGE`` as at every move, and does not fail. A master
-without a far end therefore repeats segments 1 to 3 until the slave answers
-or you clear ``SEQ_CTRL.ENABLE``.
+Each end checks that the far end transmits in the segments in which it
+must: the slave in segments 2 and 4, and the master in segments 3 and 5.
+The far-end check is made twice in each of these segments, in the frame
+whose ``SEQ_COUNT`` is ``SEQ_GUARD`` + 2^``ED_SHIFT`` and in the last frame
+of the segment. The far end's signal arrives within ``SEQ_GUARD``, and the
+added time constant of ``MON_PWR_ED`` lets the monitor rise to any level
+up to 0.63 of the far-end power.
+If the symbol of that frame is quiet, the pair goes back to SILENCE
+(segment 1) instead of moving on, and starts again from its quiet count.
+It raises ``IRQ_STATUS.STATE_CHANGE`` as at every move, and does not fail.
+At the end of DUPLEX_TRAIN the far-end check comes before the MSE check. A
+master without a far end therefore repeats segments 1 to 3 until the slave
+answers or you clear ``SEQ_CTRL.ENABLE``.
+
+Note that the echo left by the canceller adds to ``MON_PWR_ED`` in
+segment 5, so the check there finds a silent slave only when the residual
+of the trained canceller is below ``SEQ_ED_LEVEL``. Note also that
+``MON_PWR_ED`` lags a far end that goes silent by the one-way delay plus
+its decay (about 420 symbols on the short loop), so a check sees only a
+far end that has been silent for longer than that.
 
 Checks
 ------
@@ -312,7 +324,7 @@ Return to SILENCE
 
 A pair enters SILENCE when it leaves IDLE (after ``SEQ_CTRL.ENABLE`` is set
 and after a pair reset, which is also the way out of FAIL), when it loses
-the far-end signal in DATA, and when its segment 3 gets no answer. The same
+the far-end signal in DATA, and when a far-end check finds no far end. The same
 rule brings both ends back in step after each of these, and after a far end
 that failed, which goes silent like a far end that was reset.
 
@@ -328,11 +340,25 @@ The rule has two parts, both built on the quiet count:
   a round trip, so the master's first ECHO_TRAIN reaches a slave that has
   armed. With G chosen as below this holds for M = 2G.
 
+The rule matches the slave to the start of the master's segment 2. A slave
+that takes a later symbol as its onset, because the line was connected or
+restored in the middle of the master's segment 2, is caught by the far-end
+checks. Its segment 2 then ends in the master's silent segment 3, so the
+slave goes back to SILENCE, the master's segment 3 gets no answer, and both
+ends start again under the rule.
+
 The detection time D of an end is the time from the far end's silence at
 its own transmitter to this end's move into SILENCE. In DATA it is the
-one-way delay, plus the decay of ``MON_PWR_ED`` from the far-end power P to
-``SEQ_ED_LEVEL`` (2^``ED_SHIFT`` x ln(P / ``SEQ_ED_LEVEL``) symbols), plus
-``SEQ_LOS_COUNT``. An end in SILENCE or in IDLE is already silent, and its
+one-way delay plus ``SEQ_LOS_COUNT`` plus the shorter of two times. By
+power, it is the decay of ``MON_PWR_ED`` from the far-end power P to
+``SEQ_ED_LEVEL`` over the residual Rf that remains,
+2^``ED_SHIFT`` x ln((P - Rf) / (``SEQ_ED_LEVEL`` - Rf)) symbols, which has
+no bound when Rf is at or above the level. By the path-metric monitor, it
+is the rise of ``MON_PM_GROWTH`` past ``SEQ_LOS_METRIC``. With the
+shortened echo training of the back-to-back tests and the level at 0x00010000,
+only the second path works, and D was 970 to 1,071 symbols with
+``SEQ_LOS_COUNT`` at 64 (``b2b_los_master`` and ``b2b_los_slave``,
+``make test``). An end in SILENCE or in IDLE is already silent, and its
 detection time is 0. With the round trip T, you must set
 
   ``SEQ_QUIET`` >= D + T
@@ -340,17 +366,15 @@ detection time is 0. With the round trip T, you must set
 for the loop with the largest D + T. For the reset values on the short test
 loop, with P = 0x00680000 in DATA (measured in ``b2b_los_master`` by
 ``make test``) and T = 66 symbols (the one-way delay is 33 symbols), D is
-33 + 386 + 256 = 675 symbols. The reset value of ``SEQ_QUIET`` (2048) covers
+33 + 386 + 256 = 675 symbols by power, with Rf far below the level. The reset value of ``SEQ_QUIET`` (2048) covers
 D + T = 741 symbols with a margin of 1,307 symbols, and M = 4096 covers
 D + G + T = 2789 symbols. Because a weaker far end decays faster, the other
 test loops need less.
 
-``SEQ_GUARD`` must cover the onset detection and a round trip as before.
-The slave's final ECHO_TRAIN reaches the master T plus the slave's onset
-detection after the master's segment 3 starts, and ``MON_PWR_ED`` then
-needs a few symbols to rise, so ``SEQ_SEG3`` must be longer than
-``SEQ_GUARD``. An answering slave is then heard in the last symbol of
-segment 3.
+``SEQ_GUARD`` must cover the onset detection and a round trip as before,
+because the far end's segment starts that much later at this end than its
+own. Each segment in which a far-end check is made should be longer than
+``SEQ_GUARD`` + 2^``ED_SHIFT``, so that the check is made twice.
 
 The cases below follow from the rule. A reset end restarts early when it
 leaves IDLE at once, because ``SEQ_CTRL.ENABLE`` stays set through the
@@ -417,13 +441,19 @@ If you shorten the echo training, the echo left in DATA can exceed the
 reset value, and a far end that goes silent in DATA is then found only by
 the path-metric monitor. Set the level from what the pair measures:
 
-#. At the ``STATE_CHANGE`` interrupt that ends the pair's last FAR_TRAIN
-   (segment 3 on the master, segment 4 on the slave), read ``MON_PWR_ED``
-   as the far-end power P.
-#. At the ``STATE_CHANGE`` interrupt that ends the final ECHO_TRAIN, read
-   ``MON_PWR_R`` as the residual R.
-#. Write sqrt(P x R), or the reset value if that is lower, to
-   ``SEQ_ED_LEVEL`` and commit it before the pair reaches DATA.
+#. In the pair's last FAR_TRAIN (segment 3 on the master, segment 4 on the
+   slave), once ``SEQ_COUNT`` is at least ``SEQ_GUARD`` + 4 x
+   2^``ED_SHIFT`` and before the segment ends, read ``MON_PWR_ED`` as the
+   far-end power P. Do not read it after the segment, because it decays
+   with a time constant of 2^``ED_SHIFT`` symbols once the far end stops.
+#. In the final ECHO_TRAIN, within the last 2^``ED_SHIFT`` symbols of the
+   segment, read ``MON_PWR_R`` as the residual R.
+#. Write the larger of the reset value and the smaller of sqrt(P x R) and
+   P / 2 to ``SEQ_ED_LEVEL``, and commit it before the pair reaches DATA.
+
+When R is P / 2 or more, no level finds a lost far end in DATA by its
+power. The path-metric monitor must then find it, and D in section Return
+to SILENCE is the path-metric time.
 
 Failure
 -------
