@@ -593,9 +593,9 @@ class mz_b2b_end;
       ST_IDLE: return to == ST_SILENCE;
       ST_SILENCE: return to == ST_ECHO_TRAIN || to == ST_FAR_TRAIN || to == ST_FAIL;
       ST_ECHO_TRAIN: return to == ST_FAR_TRAIN || to == ST_DUPLEX_TRAIN || to == ST_FAIL;
-      ST_FAR_TRAIN:
-      return to == ST_ECHO_TRAIN || to == ST_DUPLEX_TRAIN || (chip == 0 && to == ST_SILENCE);
-      ST_DUPLEX_TRAIN: return to == ST_DFE_EXPORT || to == ST_FAIL;
+      ST_FAR_TRAIN: return to == ST_ECHO_TRAIN || to == ST_DUPLEX_TRAIN || to == ST_SILENCE;
+      ST_DUPLEX_TRAIN:
+      return to == ST_DFE_EXPORT || to == ST_FAIL || (chip == 0 && to == ST_SILENCE);
       ST_DFE_EXPORT: return to == ST_SWITCHOVER || to == ST_FAIL;
       ST_SWITCHOVER: return to == ST_DATA || to == ST_FAIL;
       ST_DATA: return to == ST_SILENCE;

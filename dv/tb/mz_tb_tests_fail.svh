@@ -3,6 +3,8 @@
 localparam int FAIL_SEG = 300;
 localparam int FAIL_EXPORT_TIMEOUT = 250;
 localparam int FAIL_STAY = 40;
+// The far-end check comes 2^ED_SHIFT frames after the guard, ED_SHIFT at reset
+localparam int FAR_CHECK_DELAY = 64;
 
 class mz_tb_seq_fail extends mz_tb_seq_test;
   function new(mz_tb_env env);
@@ -107,7 +109,9 @@ class mz_tb_seq_fail extends mz_tb_seq_test;
     end
     frames(2);
 
+    // The master's far-end checks in DUPLEX_TRAIN need a far end on pairs 0 and 1
     tb_info("pair 0: MSE check fails at the end of DUPLEX_TRAIN");
+    for (int p = 0; p < 2; p++) env.strobes.channel[p].set_far(FAR_LEVEL);
     manual_state(0, ST_DUPLEX_TRAIN, first);
     frames(urand_range(2, 20));
     hand_over(0, ST_DUPLEX_TRAIN);
@@ -154,15 +158,16 @@ class mz_tb_seq_fail extends mz_tb_seq_test;
 
     // An unanswered segment 3 is retried from SILENCE and does not fail
     tb_info("pair 0: unanswered segment 3 returns to SILENCE without FAIL");
+    env.strobes.channel[0].set_far(0);
     manual_state(0, ST_FAR_TRAIN, first);
     frames(urand_range(2, 20));
     hand_over(0, ST_FAR_TRAIN);
     expect_state(0, ST_FAR_TRAIN, 3, 0);
     run_until(0, ST_SILENCE, FAIL_SEG + 4, '{0});
-    check(env.pairs[0].state_since == first + FAIL_SEG, $sformatf(
+    check(env.pairs[0].state_since == first + SHORT_GUARD + FAR_CHECK_DELAY + 1, $sformatf(
           "pair 0: SILENCE from frame %0d, due from frame %0d",
           env.pairs[0].state_since,
-          first + FAIL_SEG
+          first + SHORT_GUARD + FAR_CHECK_DELAY + 1
           ));
     cycles(8);
     expect_state(0, ST_SILENCE, 1, 0);
