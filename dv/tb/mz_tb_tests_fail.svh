@@ -119,6 +119,9 @@ class mz_tb_seq_fail extends mz_tb_seq_test;
     expect_fail(0, first + FAIL_SEG, 3);
     return_by_reset(0);
 
+    // Silence pair 0 now, because MON_PWR_ED takes hundreds of frames to decay
+    env.strobes.channel[0].set_far(0);
+
     tb_info("pair 1: MSE check passes, export timeout in DFE_EXPORT");
     manual_state(1, ST_DUPLEX_TRAIN, first);
     hand_over(1, ST_DUPLEX_TRAIN);
@@ -158,7 +161,6 @@ class mz_tb_seq_fail extends mz_tb_seq_test;
 
     // An unanswered segment 3 is retried from SILENCE and does not fail
     tb_info("pair 0: unanswered segment 3 returns to SILENCE without FAIL");
-    env.strobes.channel[0].set_far(0);
     manual_state(0, ST_FAR_TRAIN, first);
     frames(urand_range(2, 20));
     hand_over(0, ST_FAR_TRAIN);
