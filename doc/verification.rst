@@ -936,7 +936,7 @@ Test                      What it checks
                           order
 ``b2b_los_*``,            Startup to DATA, 600 DATA symbols, then ``PAIR_CMD.RESET``
 ``b2b_dropout_*``         of pair 0 on the master (``_master``) or the slave, which
-                          leaves IDLE at once or, in ``_late``, 6,000 frames later
+                          leaves IDLE at once or, in ``_late``, 3,000 frames later
                           with ``SEQ_CTRL.ENABLE`` cleared meanwhile. The dropout
                           tests instead cut the far-end signal to one chip for
                           1,000 frames. ``SEQ_QUIET`` is 512 and ``SEQ_ED_LEVEL``

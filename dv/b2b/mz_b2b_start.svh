@@ -322,7 +322,7 @@ endclass
 // to DATA, while the other pairs keep their traffic.
 localparam int B2B_LOS_QUIET = 512;
 localparam int B2B_LOS_ED_LEVEL = 'h0010_0000;
-localparam int B2B_LOS_LATE = 6000;
+localparam int B2B_LOS_LATE = 3000;
 localparam int B2B_LOS_DROPOUT = 1000;
 
 class mz_b2b_loss extends mz_b2b_startup;
