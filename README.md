@@ -73,7 +73,8 @@ What is built and tested:
   frame boundary or at a transmit or receive DATA symbol index, pair reset,
   counters, sticky interrupt flags, a sequencer per pair from IDLE to DATA
   in the master and slave orders with guards, ERLE and MSE checks, the
-  export handshake, timeouts and loss of signal, MSE, ERLE and path-metric
+  export handshake, timeouts, loss of signal, and far-end checks that send
+  a pair back to SILENCE, where the slave's guard keeps both ends in step, MSE, ERLE and path-metric
   monitors, coherent snapshots, and the timing reference hold and move. The
   C register header is `include/mz_regs.h`.
 - Testbenches: the top-level testbench compares every DAC sample, echo
