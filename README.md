@@ -74,8 +74,9 @@ What is built and tested:
   counters, sticky interrupt flags, a sequencer per pair from IDLE to DATA
   in the master and slave orders with guards, ERLE and MSE checks, the
   export handshake, timeouts, loss of signal, and far-end checks that send
-  a pair back to SILENCE, where the slave's guard keeps both ends in step, MSE, ERLE and path-metric
-  monitors, coherent snapshots, and the timing reference hold and move. The
+  a pair back to SILENCE, where the slave's guard keeps both ends in step,
+  MSE, ERLE and path-metric monitors, coherent snapshots, and the timing
+  reference hold and move. The
   C register header is `include/mz_regs.h`.
 - Testbenches: the top-level testbench compares every DAC sample, echo
   estimate, residual, delta, z(n), decision, error, filtered symbol, phase
