@@ -66,21 +66,26 @@ Test                        Stimulus, expected and seen
                             -7.5 dB against -5.1 to -8.0 dB of the floating-point
                             model, more than 0.5 dB apart on five pairs.
 ``b2b_los_master``,         Startup to DATA, then ``PAIR_CMD.RESET`` of master pair 0
-``b2b_los_slave``           (``_master``) or slave pair 0 near frame 13,550. Expected:
-                            the far end leaves DATA after ``SEQ_LOS_COUNT`` (64)
-                            quiet symbols, both ends train again to DATA, and pairs
-                            1 to 3 stay in DATA. Seen: the far end's ``MON_PWR_ED``
-                            settles at 0x00012000 to 0x00040000 once the reset pair
-                            is silent, above the reset value of ``SEQ_ED_LEVEL``
-                            (0x00010000), so the far end leaves DATA only through
-                            the path-metric monitor, 970 to 1,071 symbols after the
-                            reset. Some or all of pairs 1 to 3 leave DATA in the
-                            same way, because the link carries little data in the
-                            sequencer's bring-up. Pairs that train again can fail
-                            the ERLE check, because the slave misses the onset of
-                            the master's first ECHO_TRAIN (see the weaknesses). The
-                            slave chip's reference and hold follow the
-                            ``CHIP_CTRL`` rules around the reset.
+``b2b_los_slave``           (``_master``) or slave pair 0 in frame 14,482, restarted
+                            at once. Expected: the far end leaves DATA, both ends
+                            train again to DATA, and pairs 1 to 3 stay in DATA. Seen
+                            (seed 1): the far end leaves DATA by its power 247 and
+                            258 symbols after the reset, the master starts
+                            ECHO_TRAIN 1,024 symbols after its entry to SILENCE,
+                            the slave follows 35 symbols later, and pair 0 is in
+                            DATA again by frame 28,738 with no FAIL and no
+                            difference from the model. But every other pair also
+                            leaves DATA, the slave end first, through the
+                            path-metric monitor 1,539 to 6,332 DATA symbols after
+                            it entered DATA. On the slave ends ``MON_PM_GROWTH``
+                            is 0x005AC4 to 0x00E673 after 600 DATA symbols and
+                            still rising, against ``SEQ_LOS_METRIC`` 0x019000, and
+                            the slave's slicer MSE is -22 to -26 dB, which the
+                            shortened segment 2 leaves (see the weaknesses). These
+                            pairs train again in step and return to DATA, and
+                            some leave it again later. The slave chip's reference
+                            then moves with them, and the test reports these moves
+                            against the ``CHIP_CTRL`` rules for pair 0 alone.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
@@ -242,18 +247,31 @@ Link and back-to-back testbench
   shortened final echo training on the short loop. These checks are not
   tested at their reset values.
 - With the shortened echo training the residual of a pair whose far end is
-  silent stays just above the reset value of ``SEQ_ED_LEVEL``, so a far-end
-  reset in DATA is not seen as lost power. With ``+ED_LEVEL=40000`` the
-  loss tests see it 346 (``_master``) and 355 (``_slave``) symbols after
-  the reset, since ``MON_PWR_ED`` must first fall from about 0x00680000,
-  and ``b2b_los_master`` then brings all eight pairs back to DATA by frame
-  28,295. The tests run with the reset value.
-- With ``SEQ_QUIET`` at 64, a master that leaves DATA by the loss detector
-  can reach its quiet count before the slave's ``MON_PWR_ED`` has decayed
-  below ``SEQ_ED_LEVEL``. The slave then misses the onset of the master's
-  first ECHO_TRAIN, joins at the master's final ECHO_TRAIN, and both ends
-  fail the ERLE check. The startup specification gives no rule that keeps
-  the two ends in step in this case.
+  silent (0x00012000 to 0x00040000 on the short loop) lies above the reset
+  value of ``SEQ_ED_LEVEL`` (0x00004000), so a far end lost in DATA is
+  found only by the path-metric monitor. The loss and dropout tests set
+  ``SEQ_ED_LEVEL`` to 0x00100000, between that residual and the far-end
+  power, and ``SEQ_QUIET`` to 512. No test runs the firmware procedure of
+  the startup specification (section Energy-detect level), and the other
+  back-to-back tests keep the reset level and ``SEQ_QUIET`` at 64, which is
+  shorter than the detection time plus a round trip.
+- The reset value of ``SEQ_ED_LEVEL`` rests on the far-end power measured on
+  the short loop, scaled to the other loops by received powers computed from
+  the test loop tables. The medium, reach and long loops were not measured,
+  and the long loop's far-end power lies only 5.5 dB above the level.
+- A master whose slave never answers repeats segments 1 to 3 without limit,
+  and no register counts the returns to SILENCE. Only
+  ``IRQ_STATUS.STATE_CHANGE`` shows them.
+- The far-end check of DUPLEX_TRAIN finds a silent slave only when the
+  canceller's residual is below ``SEQ_ED_LEVEL``. With the shortened echo
+  training of the tests it is not, so a slave lost in segment 4 or 5 leads
+  the master to the MSE check or the export timeout. ``MON_PWR_ED`` also
+  lags a far end that goes silent by about 420 symbols on the short loop,
+  so every far-end check passes a far end lost less than that before it.
+- No test cuts a line at the reset segment lengths, or restores it in the
+  middle of the master's segment 2, which is the case that the far-end
+  checks exist for. The selftest and the top-level tests check the far-end
+  checks one end at a time.
 - A marker with more than 16 bit errors is not found, and the specification
   gives no second marker. The training descrambler turns each wrong symbol
   into three bit errors, so the L1 tests corrupt 4 marker symbols (at most
