@@ -153,7 +153,8 @@ whose ``SEQ_COUNT`` is ``SEQ_GUARD`` + 2^``ED_SHIFT`` and in the last frame
 of the segment. The far end's signal arrives within ``SEQ_GUARD``, and the
 added time constant of ``MON_PWR_ED`` lets the monitor rise to any level
 up to 0.63 of the far-end power.
-If the symbol of that frame is quiet, the pair goes back to SILENCE
+
+If the symbol of a check's frame is quiet, the pair goes back to SILENCE
 (segment 1) instead of moving on, and starts again from its quiet count.
 It raises ``IRQ_STATUS.STATE_CHANGE`` as at every move, and does not fail.
 At the end of DUPLEX_TRAIN the far-end check comes before the MSE check. A
@@ -324,9 +325,9 @@ Return to SILENCE
 
 A pair enters SILENCE when it leaves IDLE (after ``SEQ_CTRL.ENABLE`` is set
 and after a pair reset, which is also the way out of FAIL), when it loses
-the far-end signal in DATA, and when a far-end check finds no far end. The same
-rule brings both ends back in step after each of these, and after a far end
-that failed, which goes silent like a far end that was reset.
+the far-end signal in DATA, and when a far-end check finds no far end. The same rule brings both ends
+back in step after each of these, and after a far end that failed, which
+goes silent like a far end that was reset.
 
 The rule has two parts, both built on the quiet count:
 
@@ -354,10 +355,12 @@ power, it is the decay of ``MON_PWR_ED`` from the far-end power P to
 ``SEQ_ED_LEVEL`` over the residual Rf that remains,
 2^``ED_SHIFT`` x ln((P - Rf) / (``SEQ_ED_LEVEL`` - Rf)) symbols, which has
 no bound when Rf is at or above the level. By the path-metric monitor, it
-is the rise of ``MON_PM_GROWTH`` past ``SEQ_LOS_METRIC``. With the
-shortened echo training of the back-to-back tests and the level at 0x00010000,
-only the second path works, and D was 970 to 1,071 symbols with
-``SEQ_LOS_COUNT`` at 64 (``b2b_los_master`` and ``b2b_los_slave``,
+is the rise of ``MON_PM_GROWTH`` past ``SEQ_LOS_METRIC``. Where you cannot
+tell which path works on a loop, take the longer time. With the shortened
+echo training of the back-to-back tests and the level at 0x00010000, only
+the second path works, and D was 970 to 1,071 symbols with
+``SEQ_LOS_COUNT`` at 64. With the level at 0x00100000 the first path works,
+and D was 247 to 258 symbols (``b2b_los_master`` and ``b2b_los_slave``,
 ``make test``). An end in SILENCE or in IDLE is already silent, and its
 detection time is 0. With the round trip T, you must set
 
@@ -366,9 +369,9 @@ detection time is 0. With the round trip T, you must set
 for the loop with the largest D + T. For the reset values on the short test
 loop, with P = 0x00680000 in DATA (measured in ``b2b_los_master`` by
 ``make test``) and T = 66 symbols (the one-way delay is 33 symbols), D is
-33 + 386 + 256 = 675 symbols by power, with Rf far below the level. The reset value of ``SEQ_QUIET`` (2048) covers
-D + T = 741 symbols with a margin of 1,307 symbols, and M = 4096 covers
-D + G + T = 2789 symbols. Because a weaker far end decays faster, the other
+33 + 386 + 256 = 675 symbols by power, with Rf far below the level. The
+reset value of ``SEQ_QUIET`` (2048) covers D + T = 741 symbols with a
+margin of 1,307 symbols, and M = 4096 covers D + G + T = 2789 symbols. Because a weaker far end decays faster, the other
 test loops need less.
 
 ``SEQ_GUARD`` must cover the onset detection and a round trip as before,
