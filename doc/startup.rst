@@ -399,9 +399,9 @@ early restart            The master leaves DATA after D, so the slave's quiet co
                          restarts at most D + T after its entry and it arms G later.
                          The master's quiet count fills to M after the slave's
                          silence reaches it, so it starts after the slave arms.
-Slave reset in DATA,     The master leaves DATA after D, waits M and runs segments 2
-late restart             and 3 with no slave. Its segment 3 ends quiet and it retries
-                         from SILENCE. A slave that enters SILENCE during a
+Slave reset in DATA,     The master leaves DATA after D, waits M and runs segment 2
+late restart             with no slave. Its first far-end check in segment 3 finds
+                         the line quiet, and it retries from SILENCE. A slave that enters SILENCE during a
                          master's ECHO_TRAIN starts its guard only in the master's
                          silence, and the master's next segment 2 is its onset.
 One-way dropout in DATA  The end that loses the signal leaves DATA after D and goes
