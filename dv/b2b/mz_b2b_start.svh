@@ -372,7 +372,24 @@ class mz_b2b_loss extends mz_b2b_startup;
   // reset pair in DATA.
   function void check_reference(longint unsigned first, longint unsigned last);
     int moved_to = reset_pair == 0 ? 1 : 0;
+    longint unsigned window_end = back_frame + 1;
+    bit all_data = 1;
     string line = "";
+
+    // Follow the rules until the reset pair is usable again, and only while
+    // the other pairs of the slave chip stay usable
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      mz_b2b_end e = env.ends[1][p];
+      if (e.design_state != ST_DATA) all_data = 0;
+      if (p == reset_pair) continue;
+      foreach (e.transitions[i]) begin
+        if (e.transition_frames[i] > first && e.transition_frames[i] <= window_end &&
+            !(e.transitions[i] inside {ST_FAR_TRAIN, ST_DUPLEX_TRAIN, ST_DFE_EXPORT,
+                                       ST_SWITCHOVER, ST_DATA})) begin
+          window_end = e.transition_frames[i] - 1;
+        end
+      end
+    end
 
     // Print the first frames from the hold on
     for (longint unsigned f = hold_frame - 1; f <= hold_frame + 4 && f <= last; f++) begin
@@ -384,6 +401,7 @@ class mz_b2b_loss extends mz_b2b_startup;
       int index = int'(f - first);
       int ref_expected;
       int hold_expected;
+      if (f > window_end && !(f == last && all_data)) continue;
       if (f < hold_frame) begin
         ref_expected  = reset_pair;
         hold_expected = 0;
@@ -416,10 +434,12 @@ class mz_b2b_loss extends mz_b2b_startup;
       end
     end
     tb_info($sformatf(
-            "slave chip: hold from frame %0d, reference back on pair %0d after frame %0d, %s",
+            "slave chip: hold from frame %0d, reference back on pair %0d after frame %0d, checked to frame %0d%s, %s",
             hold_frame,
             reset_pair,
             back_frame,
+            window_end,
+            all_data ? " and at the end" : "",
             ref_ok ? "as the CHIP_CTRL rules give" : "differs from the CHIP_CTRL rules"
             ));
   endfunction
@@ -562,11 +582,15 @@ class mz_b2b_loss extends mz_b2b_startup;
     wait_data(
         longint'(8 * plan.quiet + 2 * (plan.seg2 + plan.seg3) + plan.seg4 + plan.seg5 +
                  B2B_SEQ_SETTLE));
+
+    // The reset pair is usable again from its first FAR_TRAIN frame after the hold
     back_frame = env.frame;
-    while (slave_end.transition_frames.size() != 0 && slave_end.design_state == ST_DATA &&
-           slave_end.transitions[$] == ST_DATA) begin
-      back_frame = slave_end.transition_frames[$];
-      break;
+    foreach (slave_end.transitions[i]) begin
+      if (slave_end.transition_frames[i] > hold_frame &&
+          slave_end.transitions[i] == ST_FAR_TRAIN) begin
+        back_frame = slave_end.transition_frames[i];
+        break;
+      end
     end
     frames(data_symbols);
     frames(B2B_TRACEBACK + 4);
