@@ -951,7 +951,10 @@ Test                      What it checks
                           hold high in the frame in which pair 0 is lost, the
                           reference on pair 1 with hold high one frame later,
                           hold low the frame after, and the reference back on
-                          pair 0 after its first frame in DATA.
+                          pair 0 after its first FAR_TRAIN frame. The check
+                          stops there, or earlier when another pair of the
+                          slave chip leaves its usable states, and is made
+                          again in the last frame when every pair is in DATA.
 ``b2b_l2_rate``           Startup to DATA, then 5 bits per symbol committed with
                           ``COMMIT_AT_INDEX`` at the master's ``TX_DATA_INDEX`` plus
                           200 for the master's transmitter and the slave's receiver
