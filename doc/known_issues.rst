@@ -66,15 +66,20 @@ Test                        Stimulus, expected and seen
                             -7.5 dB against -5.1 to -8.0 dB of the floating-point
                             model, more than 0.5 dB apart on five pairs.
 ``b2b_los_master``,         Startup to DATA, then ``PAIR_CMD.RESET`` of master pair 0
-``b2b_los_slave``           (``_master``) or slave pair 0 in frame 14,482, restarted
-                            at once. Expected: the far end leaves DATA, both ends
-                            train again to DATA, and pairs 1 to 3 stay in DATA. Seen
-                            (seed 1): the far end leaves DATA by its power 247 and
-                            258 symbols after the reset, the master starts
-                            ECHO_TRAIN 1,024 symbols after its entry to SILENCE,
-                            the slave follows 35 symbols later, and pair 0 is in
-                            DATA again by frame 28,738 with no FAIL and no
-                            difference from the model. But every other pair also
+``b2b_los_slave``,          (``_master``) or slave pair 0 in frame 14,482 or 14,484,
+``b2b_los_master_late``,    restarted at once or (``_late``) 3,000 frames later, or
+``b2b_los_slave_late``,     the far-end signal of pair 0 cut to one chip for 1,000
+``b2b_dropout_to_slave``,   frames. Expected: the end that loses the signal leaves
+``b2b_dropout_to_master``   DATA, both ends train again to DATA, and pairs 1 to 3
+                            stay in DATA. Seen (seed 1): the end that loses the
+                            signal leaves DATA by its power 234 to 258 symbols
+                            after the reset or cut, the master starts ECHO_TRAIN
+                            exactly 1,024 symbols after its entry to SILENCE (or
+                            after its late restart), the slave follows 33 to 40
+                            symbols later, and pair 0 is in DATA again with no
+                            FAIL and no difference from the model. With the slave
+                            restarted late the master first returns to SILENCE
+                            twice at its far-end check in segment 3. But every other pair also
                             leaves DATA, the slave end first, through the
                             path-metric monitor 1,539 to 6,332 DATA symbols after
                             it entered DATA. On the slave ends ``MON_PM_GROWTH``
