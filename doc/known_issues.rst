@@ -88,9 +88,14 @@ Test                        Stimulus, expected and seen
                             the slave's slicer MSE is -22 to -26 dB, which the
                             shortened segment 2 leaves (see the weaknesses). These
                             pairs train again in step and return to DATA, and
-                            some leave it again later. The slave chip's reference
-                            then moves with them, and the test reports these moves
-                            against the ``CHIP_CTRL`` rules for pair 0 alone.
+                            some leave it again later. With ``+SEG2=16384``, the
+                            reset value, ``b2b_los_master`` and ``b2b_los_slave``
+                            pass (398 and 408 s): the slave ends' ``MON_PM_GROWTH``
+                            is 0x00243C to 0x0030A6 after 600 DATA symbols, no
+                            other pair leaves DATA in 30,836 and 30,989 compared
+                            beats, and the reference follows the ``CHIP_CTRL``
+                            rules. The tests keep segment 2 at 300 symbols to
+                            stay within the time limit of a run.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
