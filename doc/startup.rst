@@ -142,9 +142,12 @@ symbol with energy after that, and the slave moves to FAR_TRAIN. Its wait
 for onset has no time limit. The master moves to ECHO_TRAIN when its quiet
 count reaches 2 x ``SEQ_QUIET``. If the quiet count has not reached the
 figure of the role when ``SEQ_COUNT`` reaches ``SEQ_SILENCE_TIMEOUT``, the
-pair fails, so ``SEQ_SILENCE_TIMEOUT`` must be well above 2 x
-``SEQ_QUIET``. ``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or
-above ``SEQ_ED_LEVEL``, in every state.
+pair fails. A slave that enters SILENCE while the master sends its
+segment 2 waits up to ``SEQ_SEG2`` + ``SEQ_QUIET`` for its guard, so
+``SEQ_SILENCE_TIMEOUT`` must be well above that and above 2 x
+``SEQ_QUIET``, as the reset values are (524,288 against 18,432).
+``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or above
+``SEQ_ED_LEVEL``, in every state.
 
 Each end checks that the far end transmits in the segments in which it
 must: the slave in segments 2 and 4, and the master in segments 3 and 5.

@@ -826,7 +826,10 @@ Register                    Value            Reason
 ``SEQ_SEG3``, ``SEQ_SEG4``  3,000
 ``SEQ_SEG5``                2,000
 ``SEQ_GUARD``               64
-``SEQ_SILENCE_TIMEOUT``     4,096
+``SEQ_SILENCE_TIMEOUT``     4,096 +          A slave restarted in the master's segment 2
+                            ``SEQ_SEG2`` +   must still reach its guard
+                            2 x
+                            ``SEQ_QUIET``
 ``SEQ_EXPORT_TIMEOUT``      12,000
 ``SEQ_ERLE_MIN``            1                The monitors' ratio after 3,000 training
                                              symbols is below 10 (see the known issues)

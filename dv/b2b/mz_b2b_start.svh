@@ -89,7 +89,8 @@ class mz_b2b_startup extends mz_b2b_test;
     values[REG_SEQ_SEG5] = seg5[c];
     values[REG_SEQ_GUARD] = plan.guard;
     values[REG_SEQ_EXPORT_TIMEOUT] = B2B_SEQ_EXPORT_TIMEOUT;
-    values[REG_SEQ_SILENCE_TIMEOUT] = B2B_SEQ_SILENCE_TIMEOUT;
+    // A slave restarted in the master's segment 2 must still reach its guard
+    values[REG_SEQ_SILENCE_TIMEOUT] = B2B_SEQ_SILENCE_TIMEOUT + plan.seg2 + 2 * plan.quiet;
     values[REG_SEQ_ERLE_MIN] = erle_min;
     values[REG_SEQ_MSE_MAX] = mse_max;
     values[REG_SEQ_LOS_COUNT] = B2B_SEQ_LOS_COUNT;
