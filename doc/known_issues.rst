@@ -89,13 +89,13 @@ Test                        Stimulus, expected and seen
                             shortened segment 2 leaves (see the weaknesses). These
                             pairs train again in step and return to DATA, and
                             some leave it again later. With ``+SEG2=16384``, the
-                            reset value, ``b2b_los_master`` and ``b2b_los_slave``
-                            pass (398 and 408 s): the slave ends' ``MON_PM_GROWTH``
-                            is 0x00243C to 0x0030A6 after 600 DATA symbols, no
-                            other pair leaves DATA in 30,836 and 30,989 compared
-                            beats, and the reference follows the ``CHIP_CTRL``
-                            rules. The tests keep segment 2 at 300 symbols to
-                            stay within the time limit of a run.
+                            reset value, all six tests pass (seed 1, 398 to 720 s
+                            each): the slave ends' ``MON_PM_GROWTH`` is 0x00243C
+                            to 0x0030A6 after 600 DATA symbols, no other pair
+                            leaves DATA, and the reference follows the
+                            ``CHIP_CTRL`` rules. The tests keep segment 2 at 300
+                            symbols, because these runs exceed the 600 s limit
+                            of a run in ``make test`` on a loaded machine.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
@@ -278,6 +278,11 @@ Link and back-to-back testbench
   the master to the MSE check or the export timeout. ``MON_PWR_ED`` also
   lags a far end that goes silent by about 420 symbols on the short loop,
   so every far-end check passes a far end lost less than that before it.
+- A silence timeout still sends the pair to FAIL (cause 1). A slave that
+  enters SILENCE in the master's segment 2 needs ``SEQ_SILENCE_TIMEOUT``
+  above ``SEQ_SEG2`` + ``SEQ_QUIET``, which the back-to-back tests first
+  did not give, so ``b2b_los_slave_late`` with ``+SEG2=16384`` failed with
+  cause 1 until the test's timeout was raised.
 - No test cuts a line at the reset segment lengths, or restores it in the
   middle of the master's segment 2, which is the case that the far-end
   checks exist for. The selftest and the top-level tests check the far-end
