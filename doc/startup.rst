@@ -75,11 +75,15 @@ that ends:
   ``SEQ_COUNT`` is L - 1. ``SEQ_COUNT`` counts in every mode, and it is 0
   in the first frame after a pair reset.
 - The quiet count includes symbol n. The master moves at the boundary at
-  which the count reaches ``SEQ_QUIET``. The slave moves at the boundary
-  after its first symbol with energy that follows the reach.
+  which the count reaches 2 x ``SEQ_QUIET``. The slave arms at the boundary
+  at which the count reaches ``SEQ_QUIET``, and moves at the boundary after
+  its first symbol with energy that follows.
 - The pair fails with cause 1 at the boundary after the frame whose
   ``SEQ_COUNT`` is ``SEQ_SILENCE_TIMEOUT`` - 1, unless the quiet count has
-  reached ``SEQ_QUIET`` by then.
+  reached the figure of its role by then.
+- A far-end check is made at the boundary after the frame whose
+  ``SEQ_COUNT`` is ``SEQ_GUARD`` + 2^``ED_SHIFT``, and at the boundary that
+  ends the segment. It passes when symbol n has energy.
 - The export count is 0 in the first frame of DFE_EXPORT and increments in
   every frame of DFE_EXPORT and SWITCHOVER. The pair fails with cause 4 at
   the boundary after the frame whose export count is
@@ -126,16 +130,46 @@ the far end's marker.
 Silence and onset
 -----------------
 
-In SILENCE the transmitter is silent. The quiet count starts at 0 when the
-pair enters SILENCE and counts consecutive symbols with ``MON_PWR_ED`` below
-``SEQ_ED_LEVEL``. When it reaches ``SEQ_QUIET``, the master moves to
-ECHO_TRAIN. The slave then waits for onset, the first symbol with
-``MON_PWR_ED`` at or above ``SEQ_ED_LEVEL``, and moves to FAR_TRAIN. If the
-quiet count has not reached ``SEQ_QUIET`` when the segment count reaches
-``SEQ_SILENCE_TIMEOUT``, the pair fails. The slave's wait for onset has no
-time limit, and ``SEQ_STATUS.ONSET_WAIT`` is set during it.
+In SILENCE the transmitter is silent. A symbol counts as quiet when
+``MON_PWR_ED`` is below ``SEQ_ED_LEVEL``, and as a symbol with energy
+otherwise. The quiet count starts at 0 when the pair enters SILENCE, counts
+consecutive quiet symbols and restarts at 0 at every symbol with energy. It
+is 21 bits wide and saturates.
+
+The slave arms its onset detection when the quiet count reaches
+``SEQ_QUIET``, and ``SEQ_STATUS.ONSET_WAIT`` is then set. Onset is the first
+symbol with energy after that, and the slave moves to FAR_TRAIN. Its wait
+for onset has no time limit. The master moves to ECHO_TRAIN when its quiet
+count reaches 2 x ``SEQ_QUIET``. If the quiet count has not reached the
+figure of the role when ``SEQ_COUNT`` reaches ``SEQ_SILENCE_TIMEOUT``, the
+pair fails. A slave that enters SILENCE while the master sends its
+segment 2 waits up to ``SEQ_SEG2`` + ``SEQ_QUIET`` for its guard, so
+``SEQ_SILENCE_TIMEOUT`` must be well above that and above 2 x
+``SEQ_QUIET``, as the reset values are (524,288 against 18,432).
 ``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or above
 ``SEQ_ED_LEVEL``, in every state.
+
+Each end checks that the far end transmits in the segments in which it
+must: the slave in segments 2 and 4, and the master in segments 3 and 5.
+The far-end check is made twice in each of these segments, in the frame
+whose ``SEQ_COUNT`` is ``SEQ_GUARD`` + 2^``ED_SHIFT`` and in the last frame
+of the segment. The far end's signal arrives within ``SEQ_GUARD``, and the
+added time constant of ``MON_PWR_ED`` lets the monitor rise to any level
+up to 0.63 of the far-end power.
+
+If the symbol of a check's frame is quiet, the pair goes back to SILENCE
+(segment 1) instead of moving on, and starts again from its quiet count.
+It raises ``IRQ_STATUS.STATE_CHANGE`` as at every move, and does not fail.
+At the end of DUPLEX_TRAIN the far-end check comes before the MSE check. A
+master without a far end therefore repeats segments 1 to 3 until the slave
+answers or you clear ``SEQ_CTRL.ENABLE``.
+
+Note that the echo left by the canceller adds to ``MON_PWR_ED`` in
+segment 5, so the check there finds a silent slave only when the residual
+of the trained canceller is below ``SEQ_ED_LEVEL``. Note also that
+``MON_PWR_ED`` lags a far end that goes silent by the one-way delay plus
+its decay (about 420 symbols on the short loop), so a check sees only a
+far end that has been silent for longer than that.
 
 Checks
 ------
@@ -276,8 +310,8 @@ starts at 0 when the pair enters DATA. When
 it reaches ``SEQ_LOS_COUNT``, the pair raises ``IRQ_STATUS.SIGNAL_LOST``,
 increments ``CNT_SIGNAL_LOST`` and moves to SILENCE. Its transmitter goes
 silent, its timing loop clears and its receiver leaves data mode. From there
-the pair trains again as from segment 1, so it starts only after the far end
-has been quiet for ``SEQ_QUIET`` symbols.
+the pair trains again as from segment 1, under the rule of section Return to
+SILENCE.
 
 Lost power covers a far end that was reset or failed, because such an end
 goes silent. Path-metric growth covers a far end that went back to training
@@ -288,6 +322,144 @@ and both ends meet again in segment 1.
 When the pair is the timing reference of a slave chip, leaving DATA this way
 makes it unusable as the reference, and the reference moves as described
 under ``CHIP_CTRL`` in the interface specification.
+
+Return to SILENCE
+-----------------
+
+A pair enters SILENCE when it leaves IDLE (after ``SEQ_CTRL.ENABLE`` is set
+and after a pair reset, which is also the way out of FAIL), when it loses
+the far-end signal in DATA, and when a far-end check finds no far end. The same rule brings both ends
+back in step after each of these, and after a far end that failed, which
+goes silent like a far end that was reset.
+
+The rule has two parts, both built on the quiet count:
+
+- The slave arms its onset only after the master has been quiet for a guard
+  G = ``SEQ_QUIET``, counted from the slave's own entry to SILENCE. G must
+  be longer than the master's detection time plus a round trip, so a master
+  that is still in DATA or training when the slave enters SILENCE is seen,
+  or has gone silent, before the slave arms.
+- The master stays silent until the slave has been quiet for M = 2 x
+  ``SEQ_QUIET``. M must be at least the slave's detection time plus G plus
+  a round trip, so the master's first ECHO_TRAIN reaches a slave that has
+  armed. With G chosen as below this holds for M = 2G.
+
+The rule matches the slave to the start of the master's segment 2. A slave
+that takes a later symbol as its onset, because the line was connected or
+restored in the middle of the master's segment 2, is caught by the far-end
+checks. Its segment 2 then ends in the master's silent segment 3, so the
+slave goes back to SILENCE, the master's segment 3 gets no answer, and both
+ends start again under the rule.
+
+The detection time D of an end is the time from the far end's silence at
+its own transmitter to this end's move into SILENCE. In DATA it is the
+one-way delay plus ``SEQ_LOS_COUNT`` plus the shorter of two times. By
+power, it is the decay of ``MON_PWR_ED`` from the far-end power P to
+``SEQ_ED_LEVEL`` over the residual Rf that remains,
+2^``ED_SHIFT`` x ln((P - Rf) / (``SEQ_ED_LEVEL`` - Rf)) symbols, which has
+no bound when Rf is at or above the level. By the path-metric monitor, it
+is the rise of ``MON_PM_GROWTH`` past ``SEQ_LOS_METRIC``. Where you cannot
+tell which path works on a loop, take the longer time. With the shortened
+echo training of the back-to-back tests and the level at 0x00010000, only
+the second path works, and D was 970 to 1,071 symbols with
+``SEQ_LOS_COUNT`` at 64. With the level at 0x00100000 the first path works,
+and D was 247 to 258 symbols (``b2b_los_master`` and ``b2b_los_slave``,
+``make test``). An end in SILENCE or in IDLE is already silent, and its
+detection time is 0. With the round trip T, you must set
+
+  ``SEQ_QUIET`` >= D + T
+
+for the loop with the largest D + T. For the reset values on the short test
+loop, with P = 0x00680000 in DATA (measured in ``b2b_los_master`` by
+``make test``) and T = 66 symbols (the one-way delay is 33 symbols), D is
+33 + 386 + 256 = 675 symbols by power, with Rf far below the level. The
+reset value of ``SEQ_QUIET`` (2048) covers D + T = 741 symbols with a
+margin of 1,307 symbols, and M = 4096 covers D + G + T = 2789 symbols. Because a weaker far end decays faster, the other
+test loops need less.
+
+``SEQ_GUARD`` must cover the onset detection and a round trip as before,
+because the far end's segment starts that much later at this end than its
+own. Each segment in which a far-end check is made should be longer than
+``SEQ_GUARD`` + 2^``ED_SHIFT``, so that the check is made twice.
+
+The cases below follow from the rule. A reset end restarts early when it
+leaves IDLE at once, because ``SEQ_CTRL.ENABLE`` stays set through the
+reset, and late when you clear ``SEQ_CTRL.ENABLE`` before the reset and set
+it again after the far end has gone through its own SILENCE.
+
+======================== ==============================================================
+Case                     Course
+======================== ==============================================================
+Master reset in DATA,    The master is silent from the reset. The slave leaves DATA
+early restart            after D, arms G later and waits. The master's quiet count
+                         starts once the slave's silence reaches it and fills to M,
+                         so its ECHO_TRAIN finds the slave armed.
+Master reset in DATA,    As above, but the slave waits for onset until the master
+late restart             leaves IDLE. The master then needs M quiet symbols, which
+                         the silent slave gives at once.
+Slave reset in DATA,     The slave is silent from the reset and counts its guard.
+early restart            The master leaves DATA after D, so the slave's quiet count
+                         restarts at most D + T after its entry and it arms G later.
+                         The master's quiet count fills to M after the slave's
+                         silence reaches it, so it starts after the slave arms.
+Slave reset in DATA,     The master leaves DATA after D, waits M and runs segment 2
+late restart             with no slave. Its first far-end check in segment 3 finds
+                         the line quiet, and it retries from SILENCE. A slave that enters SILENCE during a
+                         master's ECHO_TRAIN starts its guard only in the master's
+                         silence, and the master's next segment 2 is its onset.
+One-way dropout in DATA  The end that loses the signal leaves DATA after D and goes
+                         silent, and the other end loses it in turn. If the slave
+                         loses first, the master's signal may return while the
+                         slave counts its guard. The master leaves DATA within D + T
+                         of the slave's entry, which is shorter than G, so the
+                         slave arms only on the master's silence and never takes
+                         running DATA as its onset.
+======================== ==============================================================
+
+Energy-detect level
+-------------------
+
+``SEQ_ED_LEVEL`` must lie below the far-end power on every loop and above
+the residual that remains when the far end is silent. That residual is
+noise and NEXT in SILENCE, and in DATA also the echo left by the canceller.
+The reset value, 0x00004000, was chosen from the powers of the test loops
+in the table below. The far-end power of the short loop was measured in
+``b2b_los_master`` (``make test``), and the other loops are scaled from it
+by their received power for the same transmit sequence, computed from the
+test loop tables with the ``RX_GAIN`` of each loop. The residual in the
+last column was measured on the short loop with the shortened echo
+training of the back-to-back tests (6.5 to 6.8 dB of ERLE).
+
+========= ================= ================= =========================
+Loop      Far-end power     Echo power        Residual, short training
+========= ================= ================= =========================
+Short     0x00680000        0x00057000        0x00012000 to 0x00040000
+Medium    0x00069000        0x00057000        not measured
+Reach     0x0002D000        0x00057000        not measured
+Long      0x0000E300        0x0015D000        not measured
+========= ================= ================= =========================
+
+The reset value lies 5.5 dB below the far-end power of the long loop. With
+the 55 dB ERLE of the specification's echo training, the echo left in DATA
+is below 0x00000010 on every loop, far below the level.
+
+If you shorten the echo training, the echo left in DATA can exceed the
+reset value, and a far end that goes silent in DATA is then found only by
+the path-metric monitor. Set the level from what the pair measures:
+
+#. In the pair's last FAR_TRAIN (segment 3 on the master, segment 4 on the
+   slave), once ``SEQ_COUNT`` is at least ``SEQ_GUARD`` + 4 x
+   2^``ED_SHIFT`` and before the segment ends, read ``MON_PWR_ED`` as the
+   far-end power P. Do not read it after the segment, because it decays
+   with a time constant of 2^``ED_SHIFT`` symbols once the far end stops.
+#. In the final ECHO_TRAIN, within the last 2^``ED_SHIFT`` symbols of the
+   segment, read ``MON_PWR_R`` as the residual R.
+#. Write the larger of the reset value and the smaller of sqrt(P x R) and
+   P / 2 to ``SEQ_ED_LEVEL``, and commit it before the pair reaches DATA.
+
+When R is P / 2 or more, no level finds a lost far end in DATA by its
+power. The path-metric monitor must then find it, and D in section Return
+to SILENCE is the path-metric time.
 
 Failure
 -------

@@ -7,6 +7,7 @@
  */
 
 #define SEQ_COUNT_MAX ((1u << 20) - 1u)
+#define SEQ_QUIET_MAX ((1u << 21) - 1u)
 #define SEQ_SEGMENTS 7
 #define MON_GROWTH_MAX ((1u << 24) - 1u)
 #define MON_V_SHIFT 6
@@ -96,7 +97,7 @@ static void seq_config_reset(seq_config *c) {
   c->guard = 1024;
   c->export_timeout = 65536;
   c->silence_timeout = 524288;
-  c->ed_level = 0x00010000u;
+  c->ed_level = 0x00004000u;
   c->erle_min = 31623;
   c->mse_max = 0x00040000u;
   c->los_metric = 0x019000u;
@@ -182,6 +183,15 @@ static int segment_of(int state, int role) {
   }
 }
 
+/* Segments in which the far end must transmit */
+static int seq_far_segment(const seq_model *s, int role) {
+  if (role == ROLE_MASTER) {
+    return (s->state == STATE_FAR_TRAIN && s->segment == 3) ||
+           s->state == STATE_DUPLEX_TRAIN;
+  }
+  return s->state == STATE_FAR_TRAIN && (s->segment == 2 || s->segment == 4);
+}
+
 static int seq_fail(seq_model *s, int cause) {
   s->fail_cause = cause;
   return STATE_FAIL;
@@ -192,7 +202,14 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
                     int hold_far, int far_ack, int far_marker, int ack_sent,
                     int rx_data, int tx_data, int *events) {
   int last = s->count + 1u >= c->seg_len[s->segment < SEQ_SEGMENTS ? s->segment : 0];
+  int far_due = last || s->count == c->guard + (1u << c->ed_shift);
   int next;
+
+  /* Go back to SILENCE when a far-end check finds the line quiet */
+  if (seq_far_segment(s, role) && far_due && !energy) {
+    s->segment = 1;
+    return STATE_SILENCE;
+  }
 
   switch (s->state) {
     case STATE_IDLE:
@@ -205,8 +222,14 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
         s->segment = 2;
         return STATE_FAR_TRAIN;
       }
-      s->quiet_count = energy ? 0u : s->quiet_count + 1u;
-      if (s->quiet_count >= c->quiet) {
+      if (energy) {
+        s->quiet_count = 0;
+      } else if (s->quiet_count < SEQ_QUIET_MAX) {
+        s->quiet_count++;
+      }
+
+      /* The master waits twice the slave's guard */
+      if (s->quiet_count >= (role == ROLE_MASTER ? 2u * c->quiet : c->quiet)) {
         if (role == ROLE_MASTER) {
           s->segment = 2;
           return STATE_ECHO_TRAIN;
