@@ -290,9 +290,91 @@ not exist yet.
        ECHO_TRAIN as its onset, and a one-way dropout lets the slave take
        running DATA as an onset.
      - serious
-     - Fix adopted in the plan: one rule at every entry to SILENCE, with the
-       slave arming its onset only after a guard of master silence and the
-       master silent long enough and retrying after an unanswered segment 3.
-       Not yet in the specification or the design.
-     - b2b_los_master and b2b_los_slave (known failures). Planned: pair reset
-       at either end restarted early and late, and a one-way dropout
+     - Fixed in the specification and the design. At every entry to SILENCE
+       the slave arms its onset only after ``SEQ_QUIET`` quiet symbols, and
+       the master waits for twice ``SEQ_QUIET`` and goes back to SILENCE
+       when a far-end check finds the line quiet (startup specification,
+       Return to SILENCE).
+     - seq_silence, seq_slave_onset and seq_fail for the counts and the
+       retry. b2b_los_master, b2b_los_slave, b2b_los_master_late,
+       b2b_los_slave_late, b2b_dropout_to_slave and b2b_dropout_to_master
+       back to back
+   * - A slave armed on a dead line takes the master's segment 2 as its
+       onset when the line comes back while the master retries (for example
+       after a 12,000-symbol cut toward the slave), answers the master's last
+       segment 3, and then sees the master in its own final ECHO_TRAIN, so the
+       ERLE check fails.
+     - serious
+     - Fixed. Each role checks the far end's energy at ``SEQ_GUARD`` plus
+       2^``ED_SHIFT`` symbols into every segment in which the far end
+       transmits and in its last frame, and a quiet check returns the pair
+       to SILENCE without FAIL.
+     - seq_fail for the far-end check. Planned: a 12,000-symbol cut at the
+       reset segment lengths and a line connected in the master's segment 2
+   * - The firmware procedure for the energy-detect level could write a
+       level above the far end's power when the echo residual exceeds it, so
+       that the next SILENCE never sees an onset.
+     - serious
+     - Fixed in the specification. The level is the larger of the reset
+       value and the smaller of sqrt(P R) and P/2, and with R above P/2
+       only the path-metric monitor finds a loss.
+     - Planned: the procedure run on the reach loop
+   * - The detection time used for ``SEQ_QUIET`` counted only the power's
+       decay and left out the residual floor and the path-metric monitor.
+     - minor
+     - Fixed in the specification. The detection time is the later of the
+       two paths, with the residual floor in the decay.
+     - b2b_los_master and b2b_los_slave for the measured times
+   * - The master's check that segment 3 was answered looks at one symbol of
+       an energy detect that lags by about 420 symbols, so a slave lost just
+       before the end of segment 3 counts as an answer.
+     - minor
+     - Covered by the far-end check in DUPLEX_TRAIN, which returns the pair
+       to SILENCE.
+     - Planned: slave reset 300 symbols before the end of the master's
+       segment 3
+   * - The procedure read the far end's power at the interrupt that ends
+       segment 3, after the far end has stopped, so the level could fall
+       below the residual.
+     - minor
+     - Fixed in the specification. P is read inside the last FAR_TRAIN.
+     - Planned: the procedure with read delays of 0 to 500 symbols
+   * - With a clock offset and segment 2 at 300 symbols the slave's PLL has
+       not locked when the slave's ECHO_TRAIN raises the hold, and the slave
+       drifts by up to a symbol over segment 3.
+     - serious
+     - Fixed in the specification. ``SEQ_SEG2`` must exceed ``SEQ_GUARD`` by
+       1,024 ln(38.55 ``SEQ_SEG3`` / 4,096) symbols (receiver specification,
+       Loop timing), which the reset values meet. The offset tests run
+       segment 2 at 4,096.
+     - b2b_freq_plus100 and b2b_freq_minus100
+   * - ``REF_PAIR`` returning at its first FAR_TRAIN frame becomes the
+       reference before its loop has locked, and the PLL takes its
+       acquisition as frequency and moves the whole slave chip.
+     - serious
+     - Open. Taking a reference only after its loop has locked would change
+       the reference rule. Listed in the known issues.
+     - Planned: b2b_los_slave with a clock offset, the other pairs' words
+       within 1/64 symbol
+   * - The PLL makes the reference pair's loop third order, which is stable
+       only above a minimum detector slope that the adapted equalizer may not
+       give.
+     - serious
+     - Open. The receiver specification gives the stability condition. The
+       medium and long loops were not run with an offset.
+     - Planned: the offset tests on the medium loop, with and without the
+       integrator
+   * - A pair that was the reference when its loop stopped resumes with its
+       stale integrator when it becomes the reference again, so the offset
+       is counted twice for a while.
+     - minor
+     - Stated in the receiver specification (Loop timing). Not changed in
+       the design.
+     - Planned: ``RX_TIMING_INT`` of the returning pair at its first running
+       symbol
+   * - The loss tests expected the reference back on pair 0 after its first
+       DATA frame, while the reference rule brings it back after its first
+       FAR_TRAIN frame.
+     - minor
+     - Fixed in the tests.
+     - b2b_los_slave
