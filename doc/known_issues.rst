@@ -75,37 +75,6 @@ Test                        Stimulus, expected and seen
                             to 4.8 dB, and the DUPLEX_TRAIN slicer MSE is -6.1 to
                             -7.5 dB against -5.1 to -8.0 dB of the floating-point
                             model, more than 0.5 dB apart on five pairs.
-``b2b_los_master``,         Startup to DATA, then ``PAIR_CMD.RESET`` of master pair 0
-``b2b_los_slave``,          (``_master``) or slave pair 0 in frame 14,482 or 14,484,
-``b2b_los_master_late``,    restarted at once or (``_late``) 3,000 frames later, or
-``b2b_los_slave_late``,     the far-end signal of pair 0 cut to one chip for 1,000
-``b2b_dropout_to_slave``,   frames. Expected: the end that loses the signal leaves
-``b2b_dropout_to_master``   DATA, both ends train again to DATA, and pairs 1 to 3
-                            stay in DATA. Seen (seed 1): the end that loses the
-                            signal leaves DATA by its power 234 to 258 symbols
-                            after the reset or cut, the master starts ECHO_TRAIN
-                            exactly 1,024 symbols after its entry to SILENCE (or
-                            after its late restart), the slave follows 33 to 40
-                            symbols later, and pair 0 is in DATA again with no
-                            FAIL and no difference from the model. With the slave
-                            restarted late the master first returns to SILENCE
-                            twice at its far-end check in segment 3. But every other pair also
-                            leaves DATA, the slave end first, through the
-                            path-metric monitor 1,539 to 6,332 DATA symbols after
-                            it entered DATA. On the slave ends ``MON_PM_GROWTH``
-                            is 0x005AC4 to 0x00E673 after 600 DATA symbols and
-                            still rising, against ``SEQ_LOS_METRIC`` 0x019000, and
-                            the slave's slicer MSE is -22 to -26 dB, which the
-                            shortened segment 2 leaves (see the weaknesses). These
-                            pairs train again in step and return to DATA, and
-                            some leave it again later. With ``+SEG2=16384``, the
-                            reset value, all six tests pass (seed 1, 398 to 720 s
-                            each): the slave ends' ``MON_PM_GROWTH`` is 0x00243C
-                            to 0x0030A6 after 600 DATA symbols, no other pair
-                            leaves DATA, and the reference follows the
-                            ``CHIP_CTRL`` rules. The tests keep segment 2 at 300
-                            symbols, because these runs exceed the 600 s limit
-                            of a run in ``make test`` on a loaded machine.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
                             Seen: every pair reaches DATA (frame 12,951), but the
@@ -327,11 +296,17 @@ Link and back-to-back testbench
   3,000 to 6,000 symbols, below the 30,000 of the ERLE target. Only
   ``make link`` trains for 30,000 symbols or more.
 - The sequencer tests of ``make test`` (``b2b_startup``, ``b2b_l1_*``,
-  ``b2b_los_*``, ``b2b_l2_rate``, ``b2b_uc1`` and ``b2b_uc4``) shorten
-  segment 2 to 300 symbols. This is below the echo canceller's 384-symbol
+  ``b2b_l2_rate``, ``b2b_uc1``, ``b2b_uc4`` and ``b2b_marker_errors_*``)
+  shorten segment 2 to 300 symbols. The loss and dropout tests
+  (``b2b_los_*``, ``b2b_dropout_*``) and the clock offset tests run it at
+  4,096 symbols. With 300 symbols pair 0 of the loss tests returned to DATA
+  in step, but the slave ends decoded at a slicer MSE of -22 to -26 dB and
+  the other pairs left DATA through the path-metric monitor 1,539 to 6,332
+  DATA symbols in. 300 symbols is below the echo canceller's 384-symbol
   hold, so the master's preliminary echo training makes no update, and below
   the length that the startup specification requires for the slave's timing
-  loop to settle. The manual tests (``b2b_data_*``, ``b2b_duplex_*``,
+  loop to settle, so the tests that use it run outside the specification's
+  range. The manual tests (``b2b_data_*``, ``b2b_duplex_*``,
   ``b2b_postcursor`` and ``b2b_rx_backpressure``) shorten it to 1,000
   symbols, which is also too short for the slave's loop on the short loop
   (below for the full-duplex tests). ``make link`` uses the reset value,

@@ -549,8 +549,9 @@ Test                         What it checks                                     
                              export timeout (cause 4), pair 2 fails at the export
                              timeout in SWITCHOVER, and pair 3 fails the ERLE check
                              (cause 2). Pair 0, handed FAR_TRAIN (segment 3) on its
-                             quiet channel, returns to SILENCE without FAIL. Each move is due in the frame that the segment
-                             or export count gives. ``IRQ_STATUS.FAIL`` read in slot 44
+                             quiet channel, returns to SILENCE without FAIL. Each move
+                             is due in the frame that the segment or export count
+                             gives. ``IRQ_STATUS.FAIL`` read in slot 44
                              before and slot 0 of the first FAIL frame, ``irq_o`` low
                              in slot 0 and high in slot 1, ``IRQ_SUMMARY`` in slot 4,
                              state and cause 40 frames later. Pairs 0 and 2 leave FAIL
@@ -823,8 +824,11 @@ Register                    Value            Reason
 =========================== ================ =============================================
 ``SEQ_QUIET``               64, 512 in the   The loss tests need a guard longer than the
                             loss tests       detection time plus a round trip
-``SEQ_SEG2``                300              Not checked, and below the echo canceller's
-                                             384-symbol hold, so it does not train
+``SEQ_SEG2``                300, 4,096 in    300 is not checked, and below the echo
+                            the loss,        canceller's 384-symbol hold, so it does not
+                            dropout and      train. The other tests need the slave's loop
+                            clock offset     and PLL settled (``+SEG2=4096``)
+                            tests
 ``SEQ_SEG3``, ``SEQ_SEG4``  3,000
 ``SEQ_SEG5``                2,000
 ``SEQ_GUARD``               64
@@ -999,7 +1003,7 @@ Test                      What it checks
                           leaves IDLE at once or, in ``_late``, 3,000 frames later
                           with ``SEQ_CTRL.ENABLE`` cleared meanwhile. The dropout
                           tests instead cut the far-end signal to one chip for
-                          1,000 frames. ``SEQ_QUIET`` is 512 and ``SEQ_ED_LEVEL``
+                          1,000 frames. ``SEQ_SEG2`` is 4,096, ``SEQ_QUIET`` 512 and ``SEQ_ED_LEVEL``
                           0x00100000, above the residual of the shortened echo
                           training. The end that loses the signal
                           must return to SILENCE with ``CNT_SIGNAL_LOST`` 1 (both
@@ -1661,16 +1665,16 @@ Point                                     What it is                            
 ``seq_cover.c_echo_train_duplex_train``   The sequencer moves from ECHO_TRAIN to DUPLEX_TRAIN                 ``seq_erle``
 ``seq_cover.c_echo_train_fail``           The sequencer moves from ECHO_TRAIN to FAIL                         ``seq_erle``, ``seq_fail``
 ``seq_cover.c_far_train_echo_train``      The sequencer moves from FAR_TRAIN to ECHO_TRAIN                    ``seq_erle``, ``seq_slave_onset``
-``seq_cover.c_far_train_duplex_train``    The sequencer moves from FAR_TRAIN to DUPLEX_TRAIN                  Not reached (known issue)
+``seq_cover.c_far_train_duplex_train``    The sequencer moves from FAR_TRAIN to DUPLEX_TRAIN                  ``b2b_startup``
 ``seq_cover.c_duplex_train_dfe_export``   The sequencer moves from DUPLEX_TRAIN to DFE_EXPORT                 ``seq_fail``
 ``seq_cover.c_duplex_train_fail``         The sequencer moves from DUPLEX_TRAIN to FAIL                       ``seq_fail``
-``seq_cover.c_dfe_export_switchover``     The sequencer moves from DFE_EXPORT to SWITCHOVER                   Not reached (known issue)
+``seq_cover.c_dfe_export_switchover``     The sequencer moves from DFE_EXPORT to SWITCHOVER                   ``b2b_startup``
 ``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         ``seq_fail``
-``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         Not reached (known issue)
+``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         ``b2b_startup``
 ``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         ``seq_fail``
 ``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
 ``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``, ``seq_silence``
-``seq_cover.c_fail_manual`` A pair leaves FAIL through a manual state                           ``seq_fail````pll_ref_failover``, ``seq_fail``
+``seq_cover.c_fail_manual``               A pair leaves FAIL through a manual state                           ``pll_ref_failover``, ``seq_fail``
 ``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
 ``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
 ``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 12 more

@@ -115,10 +115,11 @@ make ci
 ```
 
 It runs `lint` (Verilator and slang on the full and the one-pair build),
-`selftest` (the C model's known-answer checks), `test` (every test of every
-testbench, once as listed and once from a random start state; the
-back-to-back tests, which take minutes each, run once from a random start
-state), `coverage` (see below), `elab` (synthesis lint: no latches, loops,
+`selftest` (the C model's known-answer checks), `test` (every line of every
+testbench's test list from a random start state, and the first seed of each
+top-level and unit test once more from unknown values; the back-to-back
+tests, which take minutes each, run from a random start state only),
+`coverage` (see below), `elab` (synthesis lint: no latches, loops,
 undriven or multiply driven nets), `formal` (SymbiYosys proofs) and `mutants` (deliberate
 one-line faults in copies of the RTL). `lint` and `selftest` run first, and
 the other steps then run side by side, their runs sharing `JOBS` cores
