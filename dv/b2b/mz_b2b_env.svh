@@ -61,7 +61,7 @@ class mz_b2b_env;
     mz_b2b_clock_offset(0, 0.0, pll_shift);
     mz_b2b_clock_offset(B2B_SLAVE, ppm, pll_shift);
     if (pll_on) begin
-      tb_info($sformatf("slave clock offset %+.1f ppm through its PLL, gain 2^-%0d", ppm, pll_shift
+      tb_info($sformatf("slave clock offset %.1f ppm through its PLL, gain 2^-%0d", ppm, pll_shift
               ));
     end
   endfunction
@@ -289,7 +289,7 @@ class mz_b2b_env;
     line = {
       line,
       $sformatf(
-          ", slave PLL error %.0f, slave time %+.0f words",
+          ", slave PLL error %.0f, slave time %.0f words",
           mz_b2b_pll_error(
               B2B_SLAVE
           ),
@@ -332,7 +332,7 @@ class mz_b2b_env;
     tb_info($sformatf("channel: %0d ADC samples formed, %0d saturated", adc_samples, adc_saturated
             ));
     tb_info($sformatf(
-            "slave clock: offset %+.1f ppm, PLL error %.0f words, time against the master %.0f words",
+            "slave clock: offset %.1f ppm, PLL error %.0f words, time against the master %.0f words",
             ppm,
             mz_b2b_pll_error(
                 B2B_SLAVE

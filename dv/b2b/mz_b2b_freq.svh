@@ -114,7 +114,7 @@ class mz_b2b_freq extends mz_b2b_startup;
     real miss = error - expected;
     if (miss < 0.0) miss = -miss;
     tb_info($sformatf(
-            "slave PLL: error %.0f words, locked value %.0f for %+.1f ppm, limit %.0f",
+            "slave PLL: error %.0f words, locked value %.0f for %.1f ppm, limit %.0f",
             error,
             expected,
             env.ppm,
@@ -204,7 +204,7 @@ class mz_b2b_freq extends mz_b2b_startup;
       for (int p = 0; p < TB_PAIRS; p++) env.ends[c][p].phase_on = !held[c][p];
     end
     tb_info($sformatf(
-            "DATA at %0d bits, %0d symbols with the slave clock at %+.1f ppm",
+            "DATA at %0d bits, %0d symbols with the slave clock at %.1f ppm",
             plan.rx_bits,
             data_symbols,
             env.ppm

@@ -38,7 +38,7 @@ import "DPI-C" function void mz_model_rxd_set_timing(
 );
 import "DPI-C" function void mz_model_rxd_set_reference(
   input int pair,
-  input int reference
+  input int is_reference
 );
 import "DPI-C" function int mz_model_rxd_data_index(input int pair);
 import "DPI-C" function int mz_model_rxd_beat(
