@@ -164,6 +164,8 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Bit-exact agreement with the C model | every DAC sample, echo estimate, residual, delta, z(n), decision, error, filtered symbol, phase word, beat and pair state compared | exact | `make test` |
 | Back-to-back startup, short loop | every pair of both chips from IDLE to DATA in step with the models | reaches DATA | `make test` (`b2b_startup`) |
 | Back to back with the slave's clock at +100 and -100 ppm, short loop, 3 bits, segment 2 of 4,096 symbols | seed 1: no beat wrong on the 8 pairs (1,907 to 1,936 beats each), PLL error 6,679 and -6,701 words (locked 6,711), also none with pair 0 started late; with the slave's pair 0 held in reset and at seed 2 (+100 ppm) one pair slips at its phase word's wrap and never reaches DATA; seeds 2 and 3 otherwise pass | no beat wrong | `b2b_freq_*` of `make test`, run one by one from random start |
+| Return to DATA after a pair reset at either end, restarted at once or 3,000 frames later, and after a one-way dropout of 1,000 frames, short loop, segment 2 of 4,096 symbols | both ends back in DATA with no FAIL, the other pairs in DATA throughout, every state and beat equal to the models | both ends back in DATA, the others undisturbed | `make test` (`b2b_los_*`, `b2b_dropout_*`) |
+| Marker with 16 and 17 bit errors | 16 found, the pair enters DATA when due; 17 missed, FAIL at the export timeout with its interrupt | as specified | `make test` (`b2b_marker_errors_*`) |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.01 dB and equal to the model's decoder on every compared pair, no payload beat wrong on any of the 8 pairs (3,404 beats each) | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
 | Test runs (top level, echo canceller and decoder units twice each, back to back once) | 224 passed, 0 failed, 8 runs of 8 listed known failures | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
