@@ -57,7 +57,7 @@ TB_SOURCES := dv/model/mz_model.c
 KNOWN_FAILURES := dv/tests/known_failures.list
 # Each test's cycle budget stops a hung test. The wall-clock limit only stops
 # a stuck simulator, so it leaves room for a loaded or small machine.
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 
 # Macro models fill their memories with random words in the random-start pass
 RANDOM_START_DEFINES := MZ_RAM_RANDOM_INIT

@@ -59,7 +59,7 @@ The testbench ends each test with ``TEST PASSED: <name>`` or
 ``TEST FAILED: <name> (<n> errors)``. Each mismatch is reported with
 ``$error``. A failed test ends with ``$fatal``, so the simulator exits with a
 non-zero status. A watchdog fails a test that runs past its cycle budget. A
-run that takes more than ``TEST_TIMEOUT`` seconds of wall-clock time (1,800 s
+run that takes more than ``TEST_TIMEOUT`` seconds of wall-clock time (3,600 s
 by default) fails as a time-out. A
 progress line is printed every 2,000 frames and at each step of a test, and the
 numbers of compared DAC samples, symbols, beats and checked accesses are
