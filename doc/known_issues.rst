@@ -765,14 +765,14 @@ Proofs and mutants
 - mz_tcs_pm_spread took 562 s of wall-clock time for its eight tasks, two at
   a time, and mz_rx_schedule 316 s since it takes the whole decision unit,
   both on a loaded machine. mz_nlms_divisor took 589 s in the same run, and
-  1,085 s of its 1,800 s limit in a later ``make formal JOBS=2`` on a
-  machine loaded to a load average of about 35. On a
-  busier machine these can reach the runner's time-out, which counts as a
-  failure.
+  1,085 s in a later ``make formal JOBS=2`` on a machine loaded to a load
+  average of about 35. On a busier machine these can reach the runner's
+  time-out of 3,600 s, which counts as a failure.
 - The proofs of mutants m013 and m017 take about 470 s of processor time
-  each, and on a busy machine up to 670 s of wall-clock time, against the
-  runner's limit of 1800 s. A proof that reaches the limit counts as a
-  failure. The echo canceller's miter was checked with a planted fault by
+  each, and on a busy machine up to 670 s of wall-clock time. With other
+  jobs loading the machine to a load average of 20 to 45, m017 reached the
+  runner's former limit of 1,800 s in a run of ``.ci/run``, so the limit is
+  now 3,600 s. A proof that reaches the limit counts as a failure. The echo canceller's miter was checked with a planted fault by
   hand, but that fault is not recorded.
 
 Readings of the specification taken by the model

@@ -1521,8 +1521,9 @@ Survived or waived                               0
 
 The proofs of the echo canceller's miter (m013, m017) need about 670 s of
 wall-clock time on a loaded machine. An earlier run with a limit of 900 s
-stopped both while other jobs held the machine, which is why the limit is
-now 1800 s.
+stopped both while other jobs held the machine, and a later run with
+1,800 s stopped m017 at a load average of 20 to 45, which is why the limit
+is now 3,600 s, as for the formal proofs.
 
 ``make mutants`` starts the proofs first, because they take longest, then the
 baseline runs of the rows' tests on the unchanged RTL. Each row starts as soon

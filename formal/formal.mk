@@ -9,7 +9,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 # The divisor proof takes about 7 minutes alone since P takes the squares of
 # the filtered symbols, and up to 15 on a loaded machine
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 FORMAL_PROGRAMS := sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout flock
 
 # Longest proofs first, so that none of them starts last

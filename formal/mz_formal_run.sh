@@ -23,7 +23,7 @@ fi
 
 # Prove within the time limit, and take only an explicit PASS
 start=$(date +%s)
-timeout -k 10 "${FORMAL_TIMEOUT:-1800}" "${command[@]}" > "$build/${label/:/_}.log" 2>&1
+timeout -k 10 "${FORMAL_TIMEOUT:-3600}" "${command[@]}" > "$build/${label/:/_}.log" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
 verdict=$(head -n 1 "$build/${label/:/_}/status" 2> /dev/null | cut -d ' ' -f 1)

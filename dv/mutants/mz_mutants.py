@@ -23,7 +23,7 @@ PROOFS = ROOT / "dv" / "mutants" / "proofs"
 SLOT = ROOT / "dv" / "mz_slot.sh"
 # The echo canceller's miters need about 670 s of wall-clock time on a loaded
 # machine, so they get twice that before a proof counts as failed
-PROOF_TIMEOUT = 1800
+PROOF_TIMEOUT = 3600
 TEST_LISTS = [ROOT / "dv" / "tests" / "tests.list"] + sorted(ROOT.glob("dv/unit/*/tests.list"))
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test"]
