@@ -18,6 +18,14 @@ Layout of the whole block       ``make pnr`` lays out the units of one pair, the
                                 not laid out. The flow stops at the final timing and
                                 routing reports, without metal fill, GDS, DRC of the
                                 PDK's rule deck or LVS.
+Cursor gain stage, equalizer    The plan's cursor gain after the equalizer sum, the
+gear schedules, export error    equalizer and feedback equalizer gear schedules over
+budget, receive-rate MSE check  FAR_TRAIN and DUPLEX_TRAIN, the export's error budget,
+                                the MSE check for DATA from the receive rate's need and
+                                the move to FAIL when the far end announces another rate
+                                are neither specified nor built. The reference tap stays
+                                fixed at ``RX_FFE_REF``, which firmware must set for
+                                each loop.
 =============================== ========================================================
 
 Tests that fail
