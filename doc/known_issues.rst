@@ -174,14 +174,23 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
 ``make ci`` in about half an    41 minutes (2,480 s) on   Measured by ``.ci/run`` on a clean
-hour                            8 cores                   clone with the steps side by side.
-                                                          ``test`` took 2,442 s and
-                                                          ``coverage`` 2,402 s of it. On
-                                                          2 cores the summed processor time
-                                                          of the runs gives an expected 109
-                                                          to 126 minutes, close to or above
-                                                          CI's 2-hour limit. See Proofs and
-                                                          mutants below.
+hour                            8 cores, on the design    clone with the steps side by side.
+                                before the loss, dropout, ``test`` took 2,442 s and
+                                marker error and clock    ``coverage`` 2,402 s of it. Two
+                                offset tests and the      attempts were made: the steps side
+                                back-to-back coverage run by side in one pool of slots, and
+                                                          the unknown-start pass limited to
+                                                          the first seed of each test with
+                                                          two coverage runs shortened. The
+                                                          10 back-to-back tests added since
+                                                          (3 to 8 minutes each in the
+                                                          simulator), the 2 loss tests run
+                                                          longer and the back-to-back
+                                                          coverage run (about 16 minutes)
+                                                          add more than that saves. The
+                                                          present design's time is not
+                                                          measured. On 2 cores CI's 2-hour
+                                                          limit is at risk.
 =============================== ========================= ===================================
 
 Weaknesses found

@@ -167,11 +167,11 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Return to DATA after a pair reset at either end, restarted at once or 3,000 frames later, and after a one-way dropout of 1,000 frames, short loop, segment 2 of 4,096 symbols | both ends back in DATA with no FAIL, the other pairs in DATA throughout, every state and beat equal to the models | both ends back in DATA, the others undisturbed | `make test` (`b2b_los_*`, `b2b_dropout_*`) |
 | Marker with 16 and 17 bit errors | 16 found, the pair enters DATA when due; 17 missed, FAIL at the export timeout with its interrupt | as specified | `make test` (`b2b_marker_errors_*`) |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.01 dB and equal to the model's decoder on every compared pair, no payload beat wrong on any of the 8 pairs (3,404 beats each) | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
-| Test runs (top level, echo canceller and decoder units twice each, back to back once) | 224 passed, 0 failed, 8 runs of 8 listed known failures | all pass | `make test` |
+| Test runs (top level, echo canceller and decoder units, back to back) | 224 passed, 0 failed, 8 runs of 8 listed known failures, on the design before the loss, dropout, marker error and clock offset tests were added; those 12 back-to-back tests passed in single runs, except the listed `b2b_freq_ref_reset` | all pass | `make test` |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 97.5 % line, 97.1 % branch, 93 of 98 cover points (5 listed as not reached) | 90 %, 90 %, every point | `make coverage` |
-| Duration of `make ci` through `.ci/run`, 8 cores | 41 min (2,480 s; the longest steps `test` 2,442 s and `coverage` 2,402 s side by side), missed | about half an hour | `.ci/run` |
+| Line and branch coverage of the RTL, cover points of the test plan | 98.2 % line, 98.9 % branch, 98 of 98 cover points, from the coverage runs of the design before the loss, marker and clock offset changes, with `b2b_startup` added and without `tx_pam_all` and `rx_decision_echo`, whose runs then timed out | 90 %, 90 %, every point | `make coverage` |
+| Duration of `make ci` through `.ci/run`, 8 cores | 41 min (2,480 s) on the design before 10 back-to-back tests and the back-to-back coverage run were added, missed; not measured on the present design | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,178,739 cells, 21.61 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,532 cells, 2.79 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -0.74 ns by the synthesis estimate, -2.36 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
