@@ -71,13 +71,15 @@ is not zero, each sample the shaper writes decrements it and is discarded.
 So after an underflow every later sample appears at the same strobe count as
 without it. The discard count saturates at 15. A write that finds the FIFO
 full is discarded and raises the DAC underflow event. It cannot happen under
-the operating conditions.
+the operating conditions. In a cycle with both a strobe and a shaper write,
+the strobe reads first.
 
 ADC FIFO
 ~~~~~~~~
 
 A strobe writes its sample in the strobe cycle. The FIFO starts at the
-first frame boundary at which it holds at least four samples. From that
+first frame boundary at which it holds at least four samples. A sample whose
+strobe is in slot 47 counts at the boundary that ends that slot. From that
 frame on, it is read in slots 8 and 20 of every frame. The sample read in
 slot 8 of frame n is d_1(n), and the sample read in slot 20 is d_0(n), the
 newer of the two.
@@ -160,13 +162,14 @@ CRC                    16     over header and coefficients
 
 A frame is 1080 symbols. The CRC uses the polynomial x^16 + x^12 + x^5 + 1,
 starts at ``0xFFFF``, takes the bits in the order sent, and is sent without
-a final inversion. The header takes the active ``RATE.TX_BITS`` and the
-sequencer's acknowledge as they are in the frame in which the symbol of the
+a final inversion. The header takes the active ``RATE.TX_BITS`` and
+``HOLD_FAR`` as they are in slot 32 of the frame in which the symbol of the
 first sync bit is formed. Each coefficient bit is read from the export bank
 when its symbol is formed. The first frame starts with the first symbol of
 DFE_EXPORT, and every entry into DFE_EXPORT starts a new frame. The export
-bank refuses writes while the pair is in DFE_EXPORT, and in SWITCHOVER until
-the last symbol of the frame in progress has been formed.
+bank refuses writes while the pair is in DFE_EXPORT, and in SWITCHOVER
+through slot 47 of the frame that forms the last symbol of the export frame
+in progress.
 
 The marker is 128 symbols with e(n) = 1. In SWITCHOVER the transmitter
 finishes the export frame in progress, sends the marker, and sends DATA

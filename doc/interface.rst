@@ -111,8 +111,8 @@ without an error.
 
 Phase word. ``pll_phase_o[p]`` is unsigned, and 65536 is one symbol period.
 It moves the ADC sampling instant of pair *p* later as it increases, and
-wraps. It is zero after reset and while the pair's timing loop is not
-running.
+wraps. It is zero after reset and while the pair's timing loop is cleared
+(IDLE, SILENCE and FAIL), and keeps its value while the loop holds.
 
 Timing reference. On a slave chip the external PLL derives ``clk_i`` and
 every converter clock from the phase word of one pair, shown on
@@ -187,7 +187,7 @@ An access completes with ``apb_pslverr_o`` high, and has no effect, when:
 - it writes with ``apb_pstrb_i`` other than all ones
 - it writes a value out of a field's stated range
 - it writes the shaper bank in use in the present frame
-- it writes the export bank while the pair's transmitter sends export frames
+- it writes the export bank while the pair's transmitter forms export symbols
 - it accesses a coefficient window of a pair in reset
 
 A read that completes with an error returns zero.
@@ -204,7 +204,8 @@ Register map
 
 The global registers start at address ``0x0000``. The registers of pair *p*
 start at ``0x2000 * (p + 1)``. Addresses inside a pair's window are given as
-offsets. Unlisted addresses are not mapped.
+offsets. Unlisted addresses are not mapped. Bits outside every field are
+ignored on writes and read as zero. A range is checked on its own field.
 
 Access types: RW (read and write), RO (read only), W1C (write one to clear),
 CMD (write one to request, reads return the pending flags).
@@ -235,7 +236,7 @@ Bits   Field           Reset Description
 ====== =============== ===== =========================================================
 0      ``ROLE``        0     0 master, 1 slave. Takes effect at the next frame boundary.
                              Change it only while every pair is in IDLE.
-2:1    ``REF_PAIR``    0     Preferred timing reference pair
+2:1    ``REF_PAIR``    0     Preferred timing reference pair (0 to ``NUM_PAIRS`` - 1)
 3      ``REF_AUTO``    1     Move the reference when the preferred pair is lost
 ====== =============== ===== =========================================================
 
@@ -290,6 +291,15 @@ The special cases follow the same rule:
   frame in which ``REF_PAIR`` is usable again. A return leaves hold as it
   is, except at the release boundary of a move, where hold is released as
   planned.
+- A pair in use that is not usable in slot 47 but usable after the boundary
+  stays the reference. Hold falls in slot 0, and no move or return is made
+  at that boundary. A return needs the pair in use usable in slot 47 and
+  after the boundary.
+
+On a slave chip a ``REF_PAIR`` write changes nothing before the next frame
+boundary, where the reference returns or moves to the new pair by the rules
+above. A write that completes in slot 47 is taken at the boundary one frame
+later.
 
 The outputs and ``CHIP_STATUS`` change in these cycles. A cycle *t* is the
 cycle in which the causing write completes, and the outputs show the new
@@ -309,8 +319,9 @@ Slave  ``PAIR_CMD.RESET`` of the pair in use        *t* + 1, hold high
 Slave  The pair in use leaves a usable state at the Slot 0 of frame *n* + 1, hold high
        boundary that ends frame *n* (FAIL included)
 Slave  Move at the boundary that ends frame *n*,    Slot 0 of frame *n* + 1 for the new
-       the pair in use not usable in slot 47 and    reference, slot 0 of frame *n* + 2 for
-       ``REF_AUTO`` set or ``REF_PAIR`` a candidate hold low
+       the pair in use usable neither in slot 47    reference, slot 0 of frame *n* + 2 for
+       nor after the boundary, and ``REF_AUTO`` set hold low
+       or ``REF_PAIR`` a candidate
 Slave  Move, with no candidate at the boundary that Hold stays high. The move is decided
        ends frame *n*                               again at the boundary that ends frame
                                                     *n* + 1.
@@ -347,7 +358,8 @@ Offset     Name                Access Description
 ``0x020``  ``RX_DATA_INDEX``   RO     Receive DATA symbol counter
 ``0x040``  ``CNT_TX_UNDERRUN`` RO     Transmit payload underruns
 ``0x044``  ``CNT_RX_OVERRUN``  RO     Receive payload overruns
-``0x048``  ``CNT_DAC_UNDER``   RO     DAC FIFO empty at a strobe
+``0x048``  ``CNT_DAC_UNDER``   RO     DAC underflow events (FIFO empty at a strobe, or full
+                                      at a shaper write)
 ``0x04C``  ``CNT_ADC_OVER``    RO     ADC FIFO full at a strobe
 ``0x050``  ``CNT_ADC_UNDER``   RO     ADC FIFO empty at a drain slot
 ========== =================== ====== ======================================================
@@ -403,7 +415,8 @@ Bit   Name                  Action
 4     ``CLEAR_COUNTERS``    Clear the pair's counters at once (no pending flag)
 5     ``RESET``             Pair reset (see Resets)
 6     ``SNAP_REQ``          Request a coefficient snapshot
-7     ``SNAP_RELEASE``      Release the snapshot
+7     ``SNAP_RELEASE``      Release the snapshot. A release written while no snapshot is
+                            requested or in force has no effect and sets no pending flag.
 ===== ===================== ===============================================================
 
 A ``RESET`` write to a pair that is not in reset starts the reset, and every
@@ -419,10 +432,13 @@ the ``RESET`` write completes. The ``RESET`` flag itself reads one from
 *t* + 1 until the frame boundary that starts the clearing frame, unless *t*
 is slot 47.
 
-The receive half compares ``RX_DATA_INDEX`` at each frame boundary. That
-counter is zero outside data mode, so a receive half with ``COMMIT_INDEX``
-at 0 takes effect at the next frame boundary while the receiver is out of
-data mode.
+``COMMIT_AT_INDEX`` takes ``COMMIT_INDEX`` and the staged ``RATE`` as they
+are when it is written. The transmit half takes effect at the boundary into
+the frame that forms transmit DATA symbol ``COMMIT_INDEX``, so it stays
+pending while the transmitter forms no DATA symbol. The receive half
+compares ``RX_DATA_INDEX`` at each frame boundary. That counter is zero
+outside data mode, so a receive half with ``COMMIT_INDEX`` at 0 takes effect
+at the next frame boundary while the receiver is out of data mode.
 
 ``STATUS`` fields: bits 3:0 ``STATE`` (active), bits 6:4 ``TX_BITS``
 (active), bits 10:8 ``RX_BITS`` (active), bit 12 ``SHP_BANK`` (bank in use
@@ -460,7 +476,8 @@ Bit   Name                 Event
 ===== ==================== ===============================================
 0     ``ADC_OVER``         ADC FIFO full at a strobe
 1     ``ADC_UNDER``        ADC FIFO empty at a drain slot
-2     ``DAC_UNDER``        DAC FIFO empty at a strobe
+2     ``DAC_UNDER``        DAC FIFO empty at a strobe, or full at a shaper
+                           write
 3     ``TX_UNDERRUN``      No transmit beat for a DATA symbol
 4     ``RX_OVERRUN``       Receive beat dropped
 5     ``FAIL``             The sequencer entered FAIL
@@ -484,7 +501,8 @@ Bit                   Cycle of the event                           First cycle t
 ``DAC_UNDER``         The strobe cycle that finds the FIFO empty,  The cycle after
                       or the shaper write (slots 28 to 31) that
                       finds it full
-``TX_UNDERRUN``       Slot 31, with no beat accepted in the window Slot 33
+``TX_UNDERRUN``       Slot 32, after a window that closed in slot  Slot 33
+                      31 with no beat accepted
 ``RX_OVERRUN``        The cycle in which a decoded beat is dropped The cycle after
 ``FAIL``              The boundary into FAIL                       Slot 0 of the first frame
                                                                    in FAIL
@@ -537,8 +555,8 @@ the write completes until the end of the first whole frame that follows
 runs again from a frame boundary. While a pair is in reset:
 
 - its datapath state, FIFOs, counters, sticky flags and coefficient banks
-  take their reset values, and its state is IDLE with ``MODE`` and ``RATE``
-  kept
+  take their reset values, and its state is IDLE with ``MODE``, ``RATE``,
+  ``IRQ_ENABLE`` and ``COMMIT_INDEX`` kept
 - ``tx_payload_ready_o`` and ``rx_payload_valid_o`` are low
 - ADC strobes are dropped without an event, and the DAC port and
   ``pll_phase_o`` drive zero from the second cycle of the reset on, because

@@ -634,12 +634,13 @@ Top-level testbench
   export events and the growths. z, the error and the filtered symbols are
   checked by frame. No run with a planted extra pulse has shown that the
   scoreboard catches it.
-- A change of ``REF_PAIR`` on a slave chip is not specified, and the tests
-  avoid it. The testbench settles two readings of the reference rule that
-  the interface specification does not state in words: when the pair in use
-  was not usable in slot 47 but is usable again right after the boundary,
-  the move is made, and a return to ``REF_PAIR`` needs the pair in use to be
-  usable both in slot 47 and after the boundary.
+- The testbench's model of the timing reference moves the reference when
+  the pair in use was not usable in slot 47 but is usable again right after
+  the boundary and another pair is a candidate. The design keeps the pair,
+  as the interface specification states, so a test that reaches this case
+  fails on ``pll_ref_pair_o`` and ``pll_ref_hold_o``. The model also does
+  not follow a change of ``REF_PAIR`` on a slave chip and reports one as a
+  testbench error, so the tests avoid it.
 - The decision scoreboard does not check an FFE or DFE read that completes
   in slots 0 to 10 unless a snapshot holds the set, and the model is not
   exact for a window write between a tap's update and its read while the

@@ -27,7 +27,12 @@ Segment   Master                          Slave                           Length
 
 The sequencer runs while ``SEQ_CTRL.ENABLE`` is set and ``MODE.MANUAL`` is
 clear. It leaves IDLE for SILENCE at the first frame boundary at which both
-hold, also after a pair reset.
+hold, also after a pair reset. Clearing ``ENABLE`` stops the sequencer with
+the pair in its present state, where ``SEQ_COUNT`` goes on counting and
+``SEQ_STATUS.SEGMENT`` keeps the segment that the pair was in. Reset the pair
+to return it to IDLE before you set ``ENABLE`` again. Otherwise the sequencer
+continues from that state and segment with the counts it has reached, so a
+length or timeout that has passed acts at the next boundary.
 
 The sequencer changes the state only at frame boundaries. Its decisions use
 the results of symbol n, including the monitors updated at the edge that
@@ -71,25 +76,25 @@ entry loads are not made.
 The counts follow these rules, where symbol n is the symbol of the frame
 that ends:
 
-- A segment of length L ends at the boundary after the frame whose
-  ``SEQ_COUNT`` is L - 1. ``SEQ_COUNT`` counts in every mode, and it is 0
-  in the first frame after a pair reset.
-- The quiet count includes symbol n. The master moves at the boundary at
-  which the count reaches 2 x ``SEQ_QUIET``. The slave arms at the boundary
-  at which the count reaches ``SEQ_QUIET``, and moves at the boundary after
-  its first symbol with energy that follows.
-- The pair fails with cause 1 at the boundary after the frame whose
-  ``SEQ_COUNT`` is ``SEQ_SILENCE_TIMEOUT`` - 1, unless the quiet count has
-  reached the figure of its role by then.
+- A segment of length L ends at the boundary after a frame whose
+  ``SEQ_COUNT`` is L - 1 or more. ``SEQ_COUNT`` counts in every mode, and it
+  is 0 in the first frame after a pair reset.
+- The quiet count includes symbol n. The master moves at the first boundary
+  at which the count is 2 x ``SEQ_QUIET`` or more. The slave arms at the
+  first boundary at which the count is ``SEQ_QUIET`` or more, and moves at
+  the boundary after its first symbol with energy that follows.
+- The pair fails with cause 1 at the boundary after a frame whose
+  ``SEQ_COUNT`` is ``SEQ_SILENCE_TIMEOUT`` - 1 or more, unless the quiet
+  count has reached the figure of its role by then.
 - A far-end check is made at the boundary after the frame whose
   ``SEQ_COUNT`` is ``SEQ_GUARD`` + 2^``ED_SHIFT``, and at the boundary that
   ends the segment. It passes when symbol n has energy.
 - The export count is 0 in the first frame of DFE_EXPORT and increments in
   every frame of DFE_EXPORT and SWITCHOVER. The pair fails with cause 4 at
-  the boundary after the frame whose export count is
-  ``SEQ_EXPORT_TIMEOUT`` - 1, unless it moves to DATA there.
-- The loss count includes symbol n, and the pair leaves DATA at the
-  boundary at which the count reaches ``SEQ_LOS_COUNT``.
+  the boundary after a frame whose export count is
+  ``SEQ_EXPORT_TIMEOUT`` - 1 or more, unless it moves to DATA there.
+- The loss count includes symbol n, and the pair leaves DATA at the first
+  boundary at which the count is ``SEQ_LOS_COUNT`` or more.
 
 The guard of a frame is set when the state is ECHO_TRAIN, FAR_TRAIN or
 DUPLEX_TRAIN and ``SEQ_COUNT`` is below ``SEQ_GUARD``, so no guard is given
@@ -141,11 +146,11 @@ The slave arms its onset detection when the quiet count reaches
 symbol with energy after that, and the slave moves to FAR_TRAIN. Its wait
 for onset has no time limit. The master moves to ECHO_TRAIN when its quiet
 count reaches 2 x ``SEQ_QUIET``. If the quiet count has not reached the
-figure of the role when ``SEQ_COUNT`` reaches ``SEQ_SILENCE_TIMEOUT``, the
-pair fails. A slave that enters SILENCE while the master sends its
-segment 2 waits up to ``SEQ_SEG2`` + ``SEQ_QUIET`` for its guard, so
-``SEQ_SILENCE_TIMEOUT`` must be well above that and above 2 x
-``SEQ_QUIET``, as the reset values are (524,288 against 18,432).
+figure of the role by the silence timeout, the pair fails. A slave that
+enters SILENCE while the master sends its segment 2 waits up to
+``SEQ_SEG2`` + ``SEQ_QUIET`` for its guard, so ``SEQ_SILENCE_TIMEOUT`` must
+be well above that and above 2 x ``SEQ_QUIET``, as the reset values are
+(524,288 against 18,432).
 ``SEQ_STATUS.ENERGY`` is set while ``MON_PWR_ED`` is at or above
 ``SEQ_ED_LEVEL``, in every state.
 
@@ -206,7 +211,8 @@ frame in progress, sends the marker and then sends DATA symbols.
 
 The receiver enters data mode with the symbol after the far end's marker,
 whether the pair is still in DFE_EXPORT or already in SWITCHOVER, and
-``SEQ_STATUS.RX_DATA`` shows it. The pair
+``SEQ_STATUS.RX_DATA`` shows it. After the far end's marker, ``RX_DATA``
+reads set from slot 42 of the frame in which ``FAR_MARKER`` is set. The pair
 moves to DATA at the frame boundary after its transmitter sends DATA
 symbols and its receiver is in data mode. Neither end needs to know the
 loop delay for this. If the pair has not reached DATA when
@@ -216,8 +222,7 @@ fails.
 The marker is sent once, so an end that misses it (more than 16 bit errors
 in its 128 bits, receiver specification) never enters data mode. That end
 stays in SWITCHOVER, where it sends its own marker and then DATA symbols as
-usual. At the boundary after the frame whose export count is
-``SEQ_EXPORT_TIMEOUT`` - 1 it moves to FAIL with cause 4 and raises
+usual. At the export timeout it moves to FAIL with cause 4 and raises
 ``IRQ_STATUS.FAIL``, and it is silent from then on. An end that is still in
 DFE_EXPORT, because it has no acknowledge, goes on sending export frames
 and fails in the same way.
