@@ -71,6 +71,9 @@ timeout -k 10 "${TEST_TIMEOUT:-600}" \
 status=$?
 took="$((SECONDS - start)) s"
 
+# Keep the error messages, which a known failure must all name
+grep -E "^ERROR:" "$log" > "$dir/logs/$label.errors"
+
 # Classify from the exit status and the log
 if [ $status -eq 124 ] || [ $status -eq 137 ]; then
   echo "TIMEOUT $label after $took"
