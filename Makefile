@@ -160,21 +160,12 @@ elab-%:
 	@echo "elab: synthesis lint, $* build ($(PARAMS_$*))"
 	$(SLOT) $(call SYNTH_LINT,$(RTL_F),$(PARAMS_$*))
 
-# Results of the runs listed in $(1)/runs, from $(1)/results, into $(1)/summary.txt.
-# A known failure is reported but not counted, and a run with no result fails.
-COUNT_RUNS = awk -v runs=$$(wc -l < $(1)/runs) ' \
-	  FILENAME == ARGV[1] { sub(/\#.*/, ""); if (NF) known[$$1] = 1; next } \
-	  { name = $$2; sub(/\..*/, "", name) } \
-	  $$1 == "PASS" { passed++; if (name in known) print "note: " $$2 " passes and can leave the known failures"; next } \
-	  name in known { known_failed++; print "known failure: " $$0; next } \
-	  { failed++; print "failed: " $$0 } \
-	  END { \
-	    missing = runs - passed - failed - known_failed; \
-	    if (missing > 0) { print "failed: " missing " runs left no result"; failed += missing } \
-	    if (known_failed) print known_failed " known failures"; \
-	    printf "%d passed, %d failed\n", passed, failed; \
-	    exit (failed > 0 || runs == 0) \
-	  }' $(or $(wildcard $(KNOWN_FAILURES)),/dev/null) $(1)/results | tee $(1)/summary.txt
+# Results of the runs listed in $(1)/runs, from $(1)/results and the error messages
+# kept in the log folders $(2), into $(1)/summary.txt. A failed run of a listed test
+# is reported but not counted when it ended normally and each of its errors is a
+# check listed for it. A run with no result fails.
+COUNT_RUNS = python3 dv/mz_count_runs.py --known $(or $(wildcard $(KNOWN_FAILURES)),/dev/null) \
+	  $(1)/runs $(1)/results $(2) | tee $(1)/summary.txt
 
 # Every line of every bench's list from random initial state, and the first
 # seed of each test also from the simulator's unknown initial state. The
@@ -185,7 +176,7 @@ RANDOM_ONLY_BENCHES := b2b link
 test: $(addprefix test-,$(filter b2b,$(BENCHES)) $(filter-out b2b,$(BENCHES)))
 	@cat $(addsuffix /runs,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/runs
 	@cat $(addsuffix /results,$(addprefix $(BUILD)/test/,$(BENCHES))) > $(BUILD)/test/results
-	@$(call COUNT_RUNS,$(BUILD)/test)
+	@$(call COUNT_RUNS,$(BUILD)/test,$(addsuffix /logs,$(addprefix $(BUILD)/test/,$(BENCHES))))
 
 test-%:
 	@rm -rf $(BUILD)/test/$*
@@ -210,7 +201,7 @@ test-%:
 # The back-to-back tests at full length, outside make ci
 link:
 	@$(MAKE) --no-print-directory test-link TEST_TIMEOUT=$(LINK_TIMEOUT)
-	@$(call COUNT_RUNS,$(BUILD)/test/link)
+	@$(call COUNT_RUNS,$(BUILD)/test/link,$(BUILD)/test/link/logs)
 
 # Line, branch and cover-point coverage of the RTL with Verilator, on the tests of
 # dv/tests/coverage.list, the benches side by side. Any failed run, missing data,

@@ -84,9 +84,16 @@ run_one() {
   local log=$dir/logs/$label.log
   local data=$dir/data/$label.dat
   local start=$SECONDS
+
+  # Leave the stop to the testbench's own error limit, so that a failed run
+  # ends with its failure line as in the simulator
   timeout -k 10 "$timeout_s" "$dir/obj$image/V$top" +TEST="$name" +SEED="$seed" "$@" \
-    +verilator+seed+"$seed" +verilator+coverage+file+"$data" > "$log" 2>&1
+    +verilator+seed+"$seed" +verilator+coverage+file+"$data" +verilator+error+limit+1000000 \
+    > "$log" 2>&1
   local status=$?
+
+  # Keep the error messages, which a known failure must all name
+  grep -E "^\[[0-9]+\] %Error: " "$log" > "$dir/logs/$label.errors"
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "FAIL $label time-out after $timeout_s s"
   elif grep -q "TEST FAILED" "$log"; then
@@ -116,16 +123,5 @@ xargs -r -P "$jobs" -L 1 dv/mz_slot.sh bash -c 'run_one "$@"' run_one < "$dir/ru
 echo "coverage: runs of $top took $((SECONDS - start)) s"
 
 # Count the results, allowing the known failures
-awk -v runs="$(wc -l < "$dir/runs")" -v top="$top" '
-  FILENAME == ARGV[1] { sub(/#.*/, ""); if (NF) known[$1] = 1; next }
-  { name = $2; sub(/\..*/, "", name) }
-  $1 == "PASS" { passed++; next }
-  name in known { known_failed++; print "coverage: known failure " $2; next }
-  { failed++ }
-  END {
-    missing = runs - passed - failed - known_failed
-    if (missing > 0) { print "coverage: " missing " runs left no result"; failed += missing }
-    printf "coverage: %s: %d passed, %d failed, %d known failures\n", top, passed, failed, known_failed
-    if (runs == 0) print "coverage: no runs"
-    exit (failed > 0 || runs == 0)
-  }' "$known_failures" "$dir/results"
+python3 dv/mz_count_runs.py --known "$known_failures" --prefix "coverage: $top: " \
+  "$dir/runs" "$dir/results" "$dir/logs"

@@ -41,6 +41,10 @@ localparam int B2B_SNAP_DFE = 4;
 localparam int B2B_EXPORT_LAST = 1079;
 localparam int B2B_HEADER_ACK = 'h10;
 
+// Echo canceller products of a pass, and taps of one phase
+localparam int unsigned B2B_EC_PRODUCTS = 768;
+localparam int B2B_EC_HALF = 384;
+
 // Drops: a burst inside the coefficient field of one export frame, or
 // single symbols of the marker. The delay picks the frame whose ADC samples
 // carry the far-end symbol to the slicer. On the short loop a symbol is
@@ -175,6 +179,12 @@ import "DPI-C" function void mz_model_float_symbol(
   output real y,
   output real e
 );
+
+// Put the check's name in brackets ahead of the message, with the end for a
+// check of one end (payload.s3), so that a known failure can list its checks
+function automatic void b2b_error(string check_name, string msg);
+  tb_error($sformatf("[%s] %s", check_name, msg));
+endfunction
 
 function automatic real b2b_db(real ratio);
   if (ratio <= 0.0) return -999.0;

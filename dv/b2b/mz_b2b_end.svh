@@ -137,6 +137,12 @@ class mz_b2b_end;
   longint unsigned missing_dec;
   longint unsigned extra_dec;
 
+  // Echo updates by the canceller's update conditions: F(n), and the running
+  // count of updating symbols at the ends of the last three frames
+  int tx_fill;
+  longint unsigned update_counts[$];
+  longint unsigned update_frame;
+
   // Measurement windows
   bit mse_on;
   real mse_design;
@@ -182,6 +188,11 @@ class mz_b2b_end;
     label = $sformatf("%s pair %0d", chip == 0 ? "master" : "slave", pair);
   endfunction
 
+  // Check name of this end, such as payload.s3
+  function string tag(string check_name);
+    return $sformatf("%s.%s%0d", check_name, chip == 0 ? "m" : "s", pair);
+  endfunction
+
   function void global_reset();
     state = ST_IDLE;
     gain = RX_GAIN_RESET;
@@ -210,6 +221,8 @@ class mz_b2b_end;
     xf_seen = 0;
     tx_beat_valid = 0;
     preload_frame = '1;
+    tx_fill = 0;
+    update_counts.delete();
     if (model_pair >= 0) begin
       mz_model_float_reset(model_pair);
       mz_model_set_role(model_pair, chip);
@@ -227,8 +240,8 @@ class mz_b2b_end;
     if (seen == expected) return;
     mismatched[what]++;
     if (mismatched[what] > B2B_REPORT_LIMIT) return;
-    tb_error($sformatf("%s symbol %0d: %s %0d, the model gives %0d", label, n, what, seen, expected
-             ));
+    b2b_error(tag("model"), $sformatf(
+              "%s symbol %0d: %s %0d, the model gives %0d", label, n, what, seen, expected));
   endfunction
 
   // Symbol n + 1 of the model's transmitter, formed at the boundary that
@@ -350,13 +363,13 @@ class mz_b2b_end;
               mismatched[what]
               ));
       if (mismatched[what] > B2B_REPORT_LIMIT) begin
-        tb_error($sformatf(
-                 "%s: %0d differences in %s beyond the first %0d shown",
-                 label,
-                 mismatched[what] - B2B_REPORT_LIMIT,
-                 what,
-                 B2B_REPORT_LIMIT
-                 ));
+        b2b_error(tag("model"), $sformatf(
+                  "%s: %0d differences in %s beyond the first %0d shown",
+                  label,
+                  mismatched[what] - B2B_REPORT_LIMIT,
+                  what,
+                  B2B_REPORT_LIMIT
+                  ));
       end
     end
   endfunction
@@ -485,23 +498,23 @@ class mz_b2b_end;
                 )
                 ));
       else
-        tb_error($sformatf(
-                 "%s: the sequencer model fails at frame %0d with SEQ_STATUS 0x%03h, MON_PWR_D 0x%08h, MON_PWR_R 0x%08h, MON_PWR_E 0x%08h",
-                 label,
-                 next_frame,
-                 mz_model_seq_status(
-                     model_pair
-                 ),
-                 mz_model_seq_monitor(
-                     model_pair, 0
-                 ),
-                 mz_model_seq_monitor(
-                     model_pair, 1
-                 ),
-                 mz_model_seq_monitor(
-                     model_pair, 2
-                 )
-                 ));
+        b2b_error(tag("fail"), $sformatf(
+                  "%s: the sequencer model fails at frame %0d with SEQ_STATUS 0x%03h, MON_PWR_D 0x%08h, MON_PWR_R 0x%08h, MON_PWR_E 0x%08h",
+                  label,
+                  next_frame,
+                  mz_model_seq_status(
+                      model_pair
+                  ),
+                  mz_model_seq_monitor(
+                      model_pair, 0
+                  ),
+                  mz_model_seq_monitor(
+                      model_pair, 1
+                  ),
+                  mz_model_seq_monitor(
+                      model_pair, 2
+                  )
+                  ));
     end
     if (events & SEQ_EVENT_SIGNAL_LOST) signal_losts++;
     if (events & SEQ_EVENT_EXPORT_ENTRY) begin
@@ -555,17 +568,17 @@ class mz_b2b_end;
       tb_info($sformatf(
               "%s: the design enters %s in frame %0d", label, b2b_state_name(design_seen), n));
       if (!legal_move(design_state, design_seen)) begin
-        tb_error($sformatf(
-                 "%s: the design moves from %s to %s in frame %0d, which the startup order never does",
-                 label,
-                 b2b_state_name(
-                     design_state
-                 ),
-                 b2b_state_name(
-                     design_seen
-                 ),
-                 n
-                 ));
+        b2b_error(tag("order"), $sformatf(
+                  "%s: the design moves from %s to %s in frame %0d, which the startup order never does",
+                  label,
+                  b2b_state_name(
+                      design_state
+                  ),
+                  b2b_state_name(
+                      design_seen
+                  ),
+                  n
+                  ));
       end
       transitions.push_back(design_seen);
       transition_frames.push_back(n);
@@ -580,17 +593,17 @@ class mz_b2b_end;
     end else if (design_seen != state) begin
       state_errors++;
       if (state_errors <= 4) begin
-        tb_error($sformatf(
-                 "%s: state %s in frame %0d, the sequencer model gives %s",
-                 label,
-                 b2b_state_name(
-                     design_seen
-                 ),
-                 n,
-                 b2b_state_name(
-                     state
-                 )
-                 ));
+        b2b_error(tag("model"), $sformatf(
+                  "%s: state %s in frame %0d, the sequencer model gives %s",
+                  label,
+                  b2b_state_name(
+                      design_seen
+                  ),
+                  n,
+                  b2b_state_name(
+                      state
+                  )
+                  ));
       end
     end
     design_seen = -1;
@@ -745,6 +758,7 @@ class mz_b2b_end;
     last_growth_valid = 0;
     ffe_on = 0;
     data_mode = 0;
+    tx_fill = 0;
     fifo_level = 0;
     expected.delete();
     late_pops.delete();
@@ -852,6 +866,7 @@ class mz_b2b_end;
     model_receive(n);
     follow_deframer(n);
     check_state(n);
+    count_update(n);
     if (model_pair >= 0 && n != 0 && !in_pair_reset) begin
       mz_model_float_symbol(model_pair, state, d1, d0, int'(adc_started), model_x, int'(x_on),
                             int'(in_guard(n)), int'(ffe_on), rx_bits, int'(data_mode), model_y,
@@ -903,6 +918,33 @@ class mz_b2b_end;
     xf_seen = 0;
   endfunction
 
+  // Whether pass n + 1 updates the echo coefficients, from the state, F(n)
+  // and the guard of symbol n. EC_CTRL.FREEZE and echo snapshots are left
+  // out, because the test that reads the work counters uses neither.
+  function void count_update(longint unsigned n);
+    bit source = state inside {ST_ECHO_TRAIN, ST_DUPLEX_TRAIN, ST_DFE_EXPORT, ST_SWITCHOVER,
+                               ST_DATA};
+    longint unsigned count = update_counts.size() != 0 ? update_counts[$] : 0;
+    if (in_pair_reset || !x_on) tx_fill = 0;
+    else if (tx_fill < B2B_EC_HALF) tx_fill++;
+    if (!in_pair_reset && source && tx_fill == B2B_EC_HALF && !in_guard(n)) count++;
+    update_counts.push_back(count);
+    if (update_counts.size() > 3) void'(update_counts.pop_front());
+    update_frame = n;
+  endfunction
+
+  // Updating passes up to pass f - 1, which a read after slot 4 of frame f
+  // finds in EC_UPD_TOTAL, and whether pass f - 1 updated
+  function bit updating_passes(longint unsigned f, output longint unsigned count,
+                               output bit last_updates);
+    count = 0;
+    last_updates = 0;
+    if (update_counts.size() < 3 || update_frame + 1 != f) return 0;
+    count = update_counts[1];
+    last_updates = update_counts[1] != update_counts[0];
+    return 1;
+  endfunction
+
   // A decoded beat that enters the receive FIFO, or is dropped when it is full
   function void beat_entry(b2b_beat_t beat);
     if (fifo_level >= B2B_RX_FIFO_DEPTH) begin
@@ -922,21 +964,21 @@ class mz_b2b_end;
     beats_compared++;
     if (expected.size() == 0) begin
       beat_errors++;
-      tb_error($sformatf("%s: receive beat 0x%02h (%0d bits) with none expected", label, data, bits
-               ));
+      b2b_error(tag("model"), $sformatf(
+                "%s: receive beat 0x%02h (%0d bits) with none expected", label, data, bits));
       return;
     end
     if (expected[0].data != data || expected[0].bits != bits) begin
       beat_errors++;
-      tb_error($sformatf(
-               "%s: receive beat %0d is 0x%02h with %0d bits, the decoder gives 0x%02h with %0d",
-               label,
-               rx_beats.size() - 1,
-               data,
-               bits,
-               expected[0].data,
-               expected[0].bits
-               ));
+      b2b_error(tag("model"), $sformatf(
+                "%s: receive beat %0d is 0x%02h with %0d bits, the decoder gives 0x%02h with %0d",
+                label,
+                rx_beats.size() - 1,
+                data,
+                bits,
+                expected[0].data,
+                expected[0].bits
+                ));
     end
     void'(expected.pop_front());
   endfunction

@@ -244,7 +244,8 @@ class mz_b2b_env;
         ) || $isunknown(
             vif[B2B_SLAVE].pll_phase_o[ref_pair]
         )) begin
-      tb_error($sformatf("frame %0d: the slave's reference, hold or phase word is unknown", frame));
+      b2b_error("unknown", $sformatf(
+                "frame %0d: the slave's reference, hold or phase word is unknown", frame));
       return;
     end
     mz_b2b_pll_frame(B2B_SLAVE, longint'(cycle), ref_pair, word, int'(hold));
@@ -314,18 +315,18 @@ class mz_b2b_env;
                 e.drops
                 ));
         if (e.missing_residual != 0 || e.missing_dec != 0 || e.extra_dec != 0) begin
-          tb_error($sformatf(
-                   "%s: %0d frames without both residuals, %0d without a slicer pulse, %0d extra pulses",
-                   e.label,
-                   e.missing_residual,
-                   e.missing_dec,
-                   e.extra_dec
-                   ));
+          b2b_error(e.tag("pulses"), $sformatf(
+                    "%s: %0d frames without both residuals, %0d without a slicer pulse, %0d extra pulses",
+                    e.label,
+                    e.missing_residual,
+                    e.missing_dec,
+                    e.extra_dec
+                    ));
         end
         e.report_model();
         if (mz_b2b_dac_gaps(c, p) != 0) begin
-          tb_error($sformatf(
-                   "%s: %0d DAC strobes off the nominal grid", e.label, mz_b2b_dac_gaps(c, p)));
+          b2b_error(e.tag("dac_grid"), $sformatf(
+                    "%s: %0d DAC strobes off the nominal grid", e.label, mz_b2b_dac_gaps(c, p)));
         end
       end
     end
@@ -342,16 +343,16 @@ class mz_b2b_env;
             )
             ));
     if (mz_b2b_causal_misses() != 0) begin
-      tb_error($sformatf(
-               "the channel was asked %0d times for a sample it could not yet hold",
-               mz_b2b_causal_misses()
-               ));
+      b2b_error("channel", $sformatf(
+                "the channel was asked %0d times for a sample it could not yet hold",
+                mz_b2b_causal_misses()
+                ));
     end
     if (mz_b2b_channel_errors() != 0) begin
-      tb_error($sformatf("the channel refused %0d calls", mz_b2b_channel_errors()));
+      b2b_error("channel", $sformatf("the channel refused %0d calls", mz_b2b_channel_errors()));
     end
     if (mz_model_error_count() != 0) begin
-      tb_error($sformatf("the model refused %0d calls", mz_model_error_count()));
+      b2b_error("model_calls", $sformatf("the model refused %0d calls", mz_model_error_count()));
     end
   endfunction
 endclass

@@ -92,14 +92,15 @@ class mz_b2b_freq extends mz_b2b_startup;
             env.pll_ref.size(),
             env.pll_ref.size() != 0 ? env.pll_ref[$] : -1
             ));
-    check(env.pll_ref.size() != 0 && env.pll_ref[$] == final_pair && wrong == 0, $sformatf(
+    check("reference", env.pll_ref.size() != 0 && env.pll_ref[$] == final_pair && wrong == 0,
+          $sformatf(
           "slave chip: reference %0d at the end, expected %0d, and %0d frames with hold high in DATA or the held pair in use",
           env.pll_ref.size() != 0 ? env.pll_ref[$] : -1,
           final_pair,
           wrong
           ));
     if (ref_late) begin
-      check(moves >= 2, $sformatf(
+      check("reference", moves >= 2, $sformatf(
             "slave chip: the reference moved %0d times, so it never left and came back to pair %0d",
             moves,
             B2B_FREQ_REF_PAIR
@@ -120,7 +121,7 @@ class mz_b2b_freq extends mz_b2b_startup;
             env.ppm,
             limit
             ));
-    check(miss <= limit, $sformatf(
+    check("pll", miss <= limit, $sformatf(
           "slave PLL: error %.0f words, %.0f from its locked value %.0f", error, miss, expected));
   endfunction
 
@@ -142,7 +143,7 @@ class mz_b2b_freq extends mz_b2b_startup;
                 p == int'(status[1:0]) ? ", the reference" : ""
                 ));
         if (p != int'(status[1:0])) begin
-          check(data == 0, $sformatf(
+          check(env.ends[c][p].tag("integrator"), data == 0, $sformatf(
                 "%s: RX_TIMING_INT %0d off the reference, expected 0",
                 env.ends[c][p].label,
                 $signed(
@@ -225,12 +226,14 @@ class mz_b2b_freq extends mz_b2b_startup;
                 e.beats_compared,
                 e.beat_errors
                 ));
-        check(e.beats_compared >= data_symbols / 2 && e.beat_errors == 0, $sformatf(
-              "%s: %0d beats compared with the model's decoder, %0d wrong",
+        check(e.tag("beats"), e.beats_compared >= data_symbols / 2, $sformatf(
+              "%s: only %0d beats compared with the model's decoder, at least %0d expected",
               e.label,
               e.beats_compared,
-              e.beat_errors
+              data_symbols / 2
               ));
+        check(e.tag("model"), e.beat_errors == 0, $sformatf(
+              "%s: %0d decoded beats differ from the model's decoder", e.label, e.beat_errors));
       end
     end
     for (int c = 0; c < B2B_CHIPS; c++) begin

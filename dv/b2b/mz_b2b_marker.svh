@@ -57,8 +57,10 @@ class mz_b2b_marker extends mz_b2b_startup;
     export_timeout = B2B_MARKER_EXPORT_TIMEOUT;
     void'($value$plusargs("EXPORT_TIMEOUT=%d", export_timeout));
     at_end = at == "end";
-    if (flip_to != 0 && flip_to != 1) tb_error($sformatf("+FLIP_TO=%0d names no chip", flip_to));
-    if (at != "end" && at != "spread") tb_error($sformatf("+FLIP_AT=%s is not spread or end", at));
+    if (flip_to != 0 && flip_to != 1)
+      b2b_error("setup", $sformatf("+FLIP_TO=%0d names no chip", flip_to));
+    if (at != "end" && at != "spread")
+      b2b_error("setup", $sformatf("+FLIP_AT=%s is not spread or end", at));
 
     // The receiver descrambles with the far end's polynomial
     tap = flip_to == 1 ? 14 : 11;
@@ -111,12 +113,12 @@ class mz_b2b_marker extends mz_b2b_startup;
               line,
               planned_errors[p]
               ));
-      check((planned_errors[p] > B2B_MARKER_LIMIT) == (p == 1), $sformatf(
+      check("testbench", (planned_errors[p] > B2B_MARKER_LIMIT) == (p == 1), $sformatf(
             "testbench: pair %0d gets %0d bit errors, on the wrong side of the limit",
             p,
             planned_errors[p]
             ));
-      check(planned_errors[p] == B2B_FLIP_ERRORS[p], $sformatf(
+      check("testbench", planned_errors[p] == B2B_FLIP_ERRORS[p], $sformatf(
             "testbench: pair %0d flips give %0d bit errors, %0d planned",
             p,
             planned_errors[p],
@@ -209,7 +211,8 @@ class mz_b2b_marker extends mz_b2b_startup;
       longint unsigned f = first + b;
       bit value;
       if (!decided[p].exists(f - B2B_TRAIN_LAST_TAP) || !decided[p].exists(f)) begin
-        tb_error($sformatf("pair %0d: no model decision kept for far-end symbol %0d", p, f));
+        b2b_error("testbench", $sformatf(
+                  "pair %0d: no model decision kept for far-end symbol %0d", p, f));
         return;
       end
       value = decided[p][f] ^ decided[p][f-tap] ^ decided[p][f-B2B_TRAIN_LAST_TAP];
@@ -235,24 +238,26 @@ class mz_b2b_marker extends mz_b2b_startup;
   // The marker as it reached the model receiver
   function void check_marker(int p);
     string label = env.ends[flip_to][p].label;
-    check(marker_done[p], $sformatf("%s: the far end's marker was never decided", label));
+    check(env.ends[flip_to][p].tag("marker"), marker_done[p], $sformatf(
+          "%s: the far end's marker was never decided", label));
     if (!marker_done[p]) return;
-    check(flips_made[p] > 0 && wrong_symbols[p] - unplanned_symbols[p] == flips_made[p], $sformatf(
+    check(env.ends[flip_to][p].tag("marker"),
+          flips_made[p] > 0 && wrong_symbols[p] - unplanned_symbols[p] == flips_made[p], $sformatf(
           "%s: %0d symbols inverted on the wire, %0d of them decided wrongly",
           label,
           flips_made[p],
           wrong_symbols[p] - unplanned_symbols[p]
           ));
     check(
-        unplanned_symbols[p] == 0, $sformatf(
+        env.ends[flip_to][p].tag("marker"), unplanned_symbols[p] == 0, $sformatf(
         "%s: %0d marker symbols decided wrongly that were not inverted", label, unplanned_symbols[p]
         ));
-    check(sent_errors[p] == 0, $sformatf(
+    check("testbench", sent_errors[p] == 0, $sformatf(
           "testbench: %0d bits of the sent marker descramble to zero at lag %0d",
           sent_errors[p],
           env.ends[flip_to][p].decision_lag
           ));
-    check(seen_errors[p] == planned_errors[p], $sformatf(
+    check(env.ends[flip_to][p].tag("marker"), seen_errors[p] == planned_errors[p], $sformatf(
           "%s: %0d marker bit errors at the receiver, %0d planned",
           label,
           seen_errors[p],
@@ -270,19 +275,20 @@ class mz_b2b_marker extends mz_b2b_startup;
     req.strb  = 4'h0;
     req.gap   = 0;
     if (env.cycle + 2 > at) begin
-      tb_error($sformatf(
-               "testbench: read of 0x%04h wanted in frame %0d slot %0d, too late", addr, frame, slot
-               ));
+      b2b_error(
+          "testbench", $sformatf(
+          "testbench: read of 0x%04h wanted in frame %0d slot %0d, too late", addr, frame, slot));
     end
     while (env.cycle + 2 < at) sync();
     xfer(c, req);
     data = req.rdata;
     if (req.done_cycle != at) begin
-      tb_error($sformatf(
-               "testbench: read of 0x%04h did not complete in frame %0d slot %0d", addr, frame, slot
-               ));
+      b2b_error(
+          "testbench", $sformatf(
+          "testbench: read of 0x%04h did not complete in frame %0d slot %0d", addr, frame, slot));
     end
-    if (req.err) tb_error($sformatf("chip %0d: read of 0x%04h completed with PSLVERR", c, addr));
+    if (req.err)
+      b2b_error("apb", $sformatf("chip %0d: read of 0x%04h completed with PSLVERR", c, addr));
   endtask
 
   function bit links_up();
@@ -304,9 +310,10 @@ class mz_b2b_marker extends mz_b2b_startup;
     longint unsigned entry = own.transition_frames[$];
     logic [31:0] data;
     read_ok(flip_to, pair_addr(0, REG_EXPORT_STATUS), data);
-    check(data[2], $sformatf("%s: EXPORT_STATUS 0x%03h, FAR_MARKER clear", own.label, data));
+    check(own.tag("status"), data[2], $sformatf(
+          "%s: EXPORT_STATUS 0x%03h, FAR_MARKER clear", own.label, data));
     read_ok(flip_to, pair_addr(0, REG_SEQ_STATUS), data);
-    check(data[7] && data[10:8] == 0, $sformatf(
+    check(own.tag("status"), data[7] && data[10:8] == 0, $sformatf(
           "%s: SEQ_STATUS 0x%03h, expected RX_DATA and no FAIL_CAUSE", own.label, data));
     tb_info($sformatf(
             "%s: DATA symbols sent from symbol %0d, marker's last symbol decided in symbol %0d, DATA from frame %0d",
@@ -316,7 +323,7 @@ class mz_b2b_marker extends mz_b2b_startup;
             entry
             ));
     if (tx_data_first[0] >= 0 && tx_data_first[0] <= longint'(last)) begin
-      check(entry == last + 2, $sformatf(
+      check(own.tag("state"), entry == last + 2, $sformatf(
             "%s: DATA from frame %0d, expected frame %0d", own.label, entry, last + 2));
     end else begin
       tb_info($sformatf(
@@ -332,15 +339,16 @@ class mz_b2b_marker extends mz_b2b_startup;
     logic [31:0] data;
     int count = own.transitions.size();
     export_first = 0;
-    check(
-        count >= 2 && own.transitions[count-2] == ST_DFE_EXPORT &&
+    check(own.tag("state"),
+          count >= 2 && own.transitions[count-2] == ST_DFE_EXPORT &&
             own.transitions[count-1] == ST_SWITCHOVER,
-        $sformatf("%s: not in SWITCHOVER after DFE_EXPORT", own.label));
+          $sformatf("%s: not in SWITCHOVER after DFE_EXPORT", own.label));
     if (count >= 2) export_first = own.transition_frames[count-2];
     read_ok(flip_to, pair_addr(1, REG_EXPORT_STATUS), data);
-    check(!data[2], $sformatf("%s: EXPORT_STATUS 0x%03h, FAR_MARKER set", own.label, data));
+    check(own.tag("status"), !data[2], $sformatf(
+          "%s: EXPORT_STATUS 0x%03h, FAR_MARKER set", own.label, data));
     read_ok(flip_to, pair_addr(1, REG_SEQ_STATUS), data);
-    check(data[3:0] == 7 && !data[7] && data[10:8] == 0, $sformatf(
+    check(own.tag("status"), data[3:0] == 7 && !data[7] && data[10:8] == 0, $sformatf(
           "%s: SEQ_STATUS 0x%03h, expected segment 7, no RX_DATA and no FAIL_CAUSE", own.label, data
           ));
   endtask
@@ -354,33 +362,34 @@ class mz_b2b_marker extends mz_b2b_startup;
     tb_info($sformatf("%s: FAIL with cause 4 due in frame %0d", own.label, due));
     while (env.frame + 2 < due) frames(1);
     read_at(flip_to, due - 1, B2B_FLIP_STATUS_SLOT, pair_addr(1, REG_IRQ_STATUS), data);
-    check(!data[IRQ_FAIL], $sformatf(
+    check(own.tag("irq"), !data[IRQ_FAIL], $sformatf(
           "%s: IRQ_STATUS 0x%03h in slot %0d of frame %0d, FAIL already set",
           own.label,
           data,
           B2B_FLIP_STATUS_SLOT,
           due - 1
           ));
-    check(own.design_state == ST_SWITCHOVER, $sformatf(
+    check(own.tag("state"), own.design_state == ST_SWITCHOVER, $sformatf(
           "%s: in %s before the export timeout", own.label, b2b_state_name(own.design_state)));
     fork
       begin
         read_at(flip_to, due, 0, pair_addr(1, REG_IRQ_STATUS), data);
         tb_info($sformatf("%s: IRQ_STATUS 0x%03h in slot 0 of frame %0d", own.label, data, due));
-        check(data[IRQ_FAIL], $sformatf(
+        check(own.tag("irq"), data[IRQ_FAIL], $sformatf(
               "%s: IRQ_STATUS 0x%03h in slot 0 of frame %0d, FAIL clear", own.label, data, due));
       end
       begin
         while (env.frame < due || env.slot != 0) sync();
-        check(env.vif[flip_to].irq_o === 1'b0, $sformatf(
+        check(own.tag("irq"), env.vif[flip_to].irq_o === 1'b0, $sformatf(
               "irq_o %b in slot 0 of FAIL, expected 0", env.vif[flip_to].irq_o));
         sync();
-        check(env.vif[flip_to].irq_o === 1'b1, $sformatf(
+        check(own.tag("irq"), env.vif[flip_to].irq_o === 1'b1, $sformatf(
               "irq_o %b in slot 1 of FAIL, expected 1", env.vif[flip_to].irq_o));
       end
     join
     frames(2);
-    check(own.design_state == ST_FAIL && own.transition_frames[$] == due, $sformatf(
+    check(own.tag("state"), own.design_state == ST_FAIL && own.transition_frames[$] == due,
+          $sformatf(
           "%s: in %s from frame %0d, FAIL due from frame %0d",
           own.label,
           b2b_state_name(
@@ -390,7 +399,7 @@ class mz_b2b_marker extends mz_b2b_startup;
           due
           ));
     read_ok(flip_to, pair_addr(1, REG_SEQ_STATUS), data);
-    check(data[3:0] == 0 && data[10:8] == 4, $sformatf(
+    check(own.tag("status"), data[3:0] == 0 && data[10:8] == 4, $sformatf(
           "%s: SEQ_STATUS 0x%03h in FAIL, expected segment 0 and FAIL_CAUSE 4", own.label, data));
   endtask
 
@@ -400,7 +409,7 @@ class mz_b2b_marker extends mz_b2b_startup;
     logic [31:0] data;
     longint unsigned limit = fail_frame + 8 * B2B_SEQ_LOS_COUNT + 2000;
     while (far.design_state == ST_DATA && env.frame < limit) frames(1);
-    check(far.design_state == ST_SILENCE, $sformatf(
+    check(far.tag("loss"), far.design_state == ST_SILENCE, $sformatf(
           "%s: in %s %0d frames after the far end failed, expected SILENCE",
           far.label,
           b2b_state_name(
@@ -416,9 +425,10 @@ class mz_b2b_marker extends mz_b2b_startup;
             far.transition_frames[$] - fail_frame
             ));
     read_ok(1 - flip_to, pair_addr(1, REG_CNT_SIGNAL_LOST), data);
-    check(data == 1, $sformatf("%s: CNT_SIGNAL_LOST %0d, expected 1", far.label, data));
+    check(far.tag("loss"), data == 1, $sformatf(
+          "%s: CNT_SIGNAL_LOST %0d, expected 1", far.label, data));
     read_ok(1 - flip_to, pair_addr(1, REG_IRQ_STATUS), data);
-    check(data[IRQ_SIGNAL_LOST], $sformatf(
+    check(far.tag("irq"), data[IRQ_SIGNAL_LOST], $sformatf(
           "%s: IRQ_STATUS 0x%03h, SIGNAL_LOST clear", far.label, data));
   endtask
 
@@ -434,7 +444,7 @@ class mz_b2b_marker extends mz_b2b_startup;
     longint unsigned limit;
     logic [31:0] data;
 
-    check(own.design_state == ST_FAIL, $sformatf(
+    check(own.tag("state"), own.design_state == ST_FAIL, $sformatf(
           "%s: in %s before the pair reset, expected FAIL",
           own.label,
           b2b_state_name(
@@ -449,18 +459,18 @@ class mz_b2b_marker extends mz_b2b_startup;
     frames(3);
     reload_shaper(flip_to, 1);
     read_ok(flip_to, pair_addr(1, REG_SEQ_STATUS), data);
-    check(data[10:8] == 0, $sformatf(
+    check(own.tag("status"), data[10:8] == 0, $sformatf(
           "%s: SEQ_STATUS 0x%03h after the pair reset, FAIL_CAUSE kept", own.label, data));
     read_ok(flip_to, pair_addr(1, REG_IRQ_STATUS), data);
-    check((data & ~(32'h1 << IRQ_STATE_CHANGE)) == 0, $sformatf(
+    check(own.tag("irq"), (data & ~(32'h1 << IRQ_STATE_CHANGE)) == 0, $sformatf(
           "%s: IRQ_STATUS 0x%03h after the pair reset", own.label, data));
-    check(env.vif[flip_to].irq_o === 1'b0, "irq_o high after the pair reset");
-    check(own.design_state == ST_IDLE || own.design_state == ST_SILENCE, $sformatf(
-          "%s: in %s after the pair reset", own.label, b2b_state_name(own.design_state)));
+    check(own.tag("irq"), env.vif[flip_to].irq_o === 1'b0, "irq_o high after the pair reset");
+    check(own.tag("state"), own.design_state == ST_IDLE || own.design_state == ST_SILENCE,
+          $sformatf("%s: in %s after the pair reset", own.label, b2b_state_name(own.design_state)));
 
     limit = env.frame + longint'(4 * plan.quiet + B2B_SEQ_SETTLE);
     while (master.design_state != ST_ECHO_TRAIN && env.frame < limit) frames(1);
-    check(master.design_state == ST_ECHO_TRAIN, $sformatf(
+    check(master.tag("state"), master.design_state == ST_ECHO_TRAIN, $sformatf(
           "%s: in %s after the pair reset, expected ECHO_TRAIN",
           master.label,
           b2b_state_name(
@@ -494,13 +504,13 @@ class mz_b2b_marker extends mz_b2b_startup;
                 e.beats_compared,
                 e.beat_errors
                 ));
-        check(e.beat_errors == 0, $sformatf(
+        check(e.tag("model"), e.beat_errors == 0, $sformatf(
               "%s: %0d decoded beats differ from the model's decoder", e.label, e.beat_errors));
         if (c == flip_to && p == 1) begin
-          check(e.beats_compared == 0, $sformatf(
+          check(e.tag("beats"), e.beats_compared == 0, $sformatf(
                 "%s: %0d beats decoded without the far end's marker", e.label, e.beats_compared));
         end else begin
-          check(e.beats_compared >= minimum, $sformatf(
+          check(e.tag("beats"), e.beats_compared >= minimum, $sformatf(
                 "%s: only %0d beats compared with the model's decoder, at least %0d expected",
                 e.label,
                 e.beats_compared,
@@ -533,15 +543,15 @@ class mz_b2b_marker extends mz_b2b_startup;
                   e.exports_bad
                   ));
         end
-        check(fail_entries == (c == flip_to && p == 1 ? 1 : 0), $sformatf(
+        check(e.tag("fail"), fail_entries == (c == flip_to && p == 1 ? 1 : 0), $sformatf(
               "%s: FAIL entered %0d times", e.label, fail_entries));
         check(
-            e.state_errors == 0, $sformatf(
+            e.tag("model"), e.state_errors == 0, $sformatf(
             "%s: %0d frames with a state other than the sequencer model's", e.label, e.state_errors
             ));
       end
     end
-    check(mz_b2b_flip_errors() == 0, $sformatf(
+    check("channel", mz_b2b_flip_errors() == 0, $sformatf(
           "the wire flips refused %0d calls", mz_b2b_flip_errors()));
   endfunction
 
@@ -559,11 +569,12 @@ class mz_b2b_marker extends mz_b2b_startup;
 
     // Copy the far path and the shaper for the flips, and expect pair 1's
     // FAIL with its interrupt
-    check(mz_b2b_flip_load({B2B_CASES, "/", plan.channel, "/channel.mem"}) == B2B_TABLE_STEPS,
-          "channel table not loaded for the flips");
+    check("setup", mz_b2b_flip_load({B2B_CASES, "/", plan.channel, "/channel.mem"}
+          ) == B2B_TABLE_STEPS, "channel table not loaded for the flips");
     read_case(B2B_SHAPER, shaper);
     foreach (shaper[j]) mz_b2b_flip_shaper_tap(j, shaper[j]);
-    check(first_read[0] >= 0 && first_read[1] >= 0, "testbench: no far DAC FIFO read seen");
+    check("testbench", first_read[0] >= 0 && first_read[1] >= 0,
+          "testbench: no far DAC FIFO read seen");
     env.ends[flip_to][1].fail_expected = 1;
     write_ok(flip_to, pair_addr(1, REG_IRQ_ENABLE), 1 << IRQ_FAIL);
     fork
@@ -574,7 +585,7 @@ class mz_b2b_marker extends mz_b2b_startup;
     limit = env.frame + longint'(plan.quiet + plan.seg2 + plan.seg3 + plan.seg4 + plan.seg5 +
                                  B2B_SEQ_SETTLE);
     while (!links_up() && env.frame < limit) frames(1);
-    check(links_up(),
+    check("to_data", links_up(),
           "the pairs did not reach DATA, with pair 1 of the flipped chip in SWITCHOVER");
     for (int p = 0; p < B2B_FLIP_PAIRS; p++) check_marker(p);
     if (!links_up()) begin

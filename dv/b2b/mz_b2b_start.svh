@@ -14,11 +14,8 @@ localparam int B2B_SEQ_MSE_MAX = 'h0400_0000;
 localparam int B2B_SEQ_LOS_COUNT = 64;
 localparam int B2B_SEQ_DATA_SYMBOLS = 600;
 localparam int B2B_SEQ_SETTLE = 6000;
-localparam int B2B_SEQ_ERROR_LIMIT = 1000;
 
-localparam int unsigned B2B_EC_PRODUCTS = 768;
 localparam int B2B_FFE_TAPS = 32;
-localparam int B2B_EC_HALF = 384;
 localparam int B2B_SNAP_EC_TAPS = 16;
 
 // Use case 1 runs 2,000 DATA symbols in CI, and the required 40,000 with +FULL
@@ -51,10 +48,6 @@ class mz_b2b_startup extends mz_b2b_test;
     super.new(name, env);
     late_chip = -1;
     late_by = 0;
-
-    // Let the run reach the sequencer's decisions, because every kind of
-    // datapath difference is printed at most a few times per pair
-    tb_error_limit = B2B_SEQ_ERROR_LIMIT;
     plan = b2b_default_plan("short", $test$plusargs("NEXT"), 3);
     plan.quiet = B2B_SEQ_QUIET;
     plan.seg2 = B2B_SEQ_SEG2;
@@ -135,7 +128,7 @@ class mz_b2b_startup extends mz_b2b_test;
     write_ok(c, pair_addr(p, REG_PAIR_CMD), 1 << CMD_SHP_SWAP);
     frames(2);
     read_ok(c, pair_addr(p, REG_STATUS), data);
-    check(data[STATUS_SHP_BANK], $sformatf(
+    check(env.ends[c][p].tag("shaper"), data[STATUS_SHP_BANK], $sformatf(
           "%s: STATUS.SHP_BANK reads 0 after the swap", env.ends[c][p].label));
 
     // Load bank 0, now idle
@@ -231,8 +224,27 @@ class mz_b2b_startup extends mz_b2b_test;
     longint unsigned last = env.frame + limit;
     while (!all_in(ST_DATA) && env.frame < last) frames(1);
     data_frame = env.frame;
-    if (all_in(ST_DATA)) tb_info($sformatf("every pair in DATA at frame %0d", data_frame));
-    else tb_error($sformatf("not every pair is in DATA after %0d frames", limit));
+    if (all_in(ST_DATA)) begin
+      tb_info($sformatf("every pair in DATA at frame %0d", data_frame));
+      return;
+    end
+
+    // Name every end that is not there
+    for (int c = 0; c < B2B_CHIPS; c++) begin
+      for (int p = 0; p < TB_PAIRS; p++) begin
+        mz_b2b_end e = env.ends[c][p];
+        if (held[c][p]) continue;
+        check(e.tag("to_data"),
+              e.design_state == ST_DATA && (e.model_pair < 0 || e.state == ST_DATA), $sformatf(
+              "%s: in %s after %0d frames, not every pair is in DATA",
+              e.label,
+              b2b_state_name(
+                  e.design_state
+              ),
+              limit
+              ));
+      end
+    end
   endtask
 
   // Transitions of every pair, failures and the model's verdict
@@ -257,9 +269,9 @@ class mz_b2b_startup extends mz_b2b_test;
                   e.drops_made
                   ));
         end
-        check(e.fails == 0, $sformatf("%s: FAIL entered", e.label));
+        check(e.tag("fail"), e.fails == 0, $sformatf("%s: FAIL entered", e.label));
         check(
-            e.state_errors == 0, $sformatf(
+            e.tag("model"), e.state_errors == 0, $sformatf(
             "%s: %0d frames with a state other than the sequencer model's", e.label, e.state_errors
             ));
       end
@@ -274,13 +286,14 @@ class mz_b2b_startup extends mz_b2b_test;
         mz_b2b_end e = env.ends[c][p];
         if (held[c][p]) continue;
         read_ok(c, pair_addr(p, REG_SEQ_STATUS), data);
-        check(data[10:8] == 0, $sformatf("%s: SEQ_STATUS.FAIL_CAUSE %0d", e.label, data[10:8]));
+        check(e.tag("fail"), data[10:8] == 0, $sformatf(
+              "%s: SEQ_STATUS.FAIL_CAUSE %0d", e.label, data[10:8]));
         if (e.model_pair < 0) continue;
         read_ok(c, pair_addr(p, REG_CNT_EXPORT_GOOD), data);
-        check(data == e.exports_good, $sformatf(
+        check(e.tag("model"), data == e.exports_good, $sformatf(
               "%s: CNT_EXPORT_GOOD %0d, the model received %0d", e.label, data, e.exports_good));
         read_ok(c, pair_addr(p, REG_CNT_EXPORT_BAD), data);
-        check(data == e.exports_bad, $sformatf(
+        check(e.tag("model"), data == e.exports_bad, $sformatf(
               "%s: CNT_EXPORT_BAD %0d, the model received %0d", e.label, data, e.exports_bad));
       end
     end
@@ -290,7 +303,7 @@ class mz_b2b_startup extends mz_b2b_test;
     longint unsigned made = 0;
     if (drop_to < 0) return;
     for (int p = 0; p < TB_PAIRS; p++) made += env.ends[drop_to][p].drops_made;
-    check(made > 0, "the planned drop never took place, so the test shows nothing");
+    check("drop", made > 0, "the planned drop never took place, so the test shows nothing");
     if (drop_marker) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[drop_to][p];
@@ -302,14 +315,14 @@ class mz_b2b_startup extends mz_b2b_test;
                 e.drops_made,
                 e.decision_lag
                 ));
-        check(e.drop_hits > 0, $sformatf(
+        check(e.tag("drop"), e.drop_hits > 0, $sformatf(
               "%s: the drop turned no marker decision, so the test shows nothing", e.label));
       end
     end else begin
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[drop_to][p];
         if (e.model_pair >= 0) begin
-          check(e.exports_bad > 0, $sformatf(
+          check(e.tag("drop"), e.exports_bad > 0, $sformatf(
                 "%s: the dropped export frame was not received as bad", e.label));
         end
       end
@@ -434,14 +447,14 @@ class mz_b2b_loss extends mz_b2b_startup;
       if (index >= ref_seen.size()) break;
       if (ref_seen[index] != ref_expected || hold_seen[index] != hold_expected) begin
         if (ref_ok) begin
-          tb_error($sformatf(
-                   "slave chip: frame %0d shows reference %0d and hold %0d, expected %0d and %0d",
-                   f,
-                   ref_seen[index],
-                   hold_seen[index],
-                   ref_expected,
-                   hold_expected
-                   ));
+          b2b_error("reference", $sformatf(
+                    "slave chip: frame %0d shows reference %0d and hold %0d, expected %0d and %0d",
+                    f,
+                    ref_seen[index],
+                    hold_seen[index],
+                    ref_expected,
+                    hold_expected
+                    ));
         end
         ref_ok = 0;
       end
@@ -554,7 +567,7 @@ class mz_b2b_loss extends mz_b2b_startup;
                 ));
       end
     end
-    check(far.design_state == ST_SILENCE, $sformatf(
+    check(far.tag("loss"), far.design_state == ST_SILENCE, $sformatf(
           "%s: in %s, expected SILENCE after the loss", far.label, b2b_state_name(far.design_state)
           ));
     tb_info($sformatf(
@@ -623,13 +636,14 @@ class mz_b2b_loss extends mz_b2b_startup;
                 e.beats_compared - beats_before[c][p]
                 ));
         if (p == reset_pair && (c != reset_chip || dropout_to >= 0)) begin
-          check(data == 1, $sformatf("%s: CNT_SIGNAL_LOST %0d, expected 1", e.label, data));
+          check(e.tag("loss"), data == 1, $sformatf(
+                "%s: CNT_SIGNAL_LOST %0d, expected 1", e.label, data));
         end
         if (p != reset_pair) begin
-          check(
-              e.transitions.size() != 0 && e.transitions[$] == ST_DATA &&
+          check(e.tag("other_pairs"),
+                e.transitions.size() != 0 && e.transitions[$] == ST_DATA &&
                 e.transition_frames[$] < reset_write_frame,
-              $sformatf("%s: left DATA while another pair was lost", e.label));
+                $sformatf("%s: left DATA while another pair was lost", e.label));
         end
       end
     end
@@ -703,10 +717,12 @@ class mz_b2b_rate extends mz_b2b_startup;
             new_bits,
             rx_end.drops
             ));
-    check(new_beats > 0, $sformatf("%s: no beat carries %0d bits", rx_end.label, new_bits));
-    check(rx_end.drops > 0, "the held sink caused no overrun, so the test shows nothing");
+    check(rx_end.tag("rate"), new_beats > 0, $sformatf(
+          "%s: no beat carries %0d bits", rx_end.label, new_bits));
+    check(rx_end.tag("rate"), rx_end.drops > 0,
+          "the held sink caused no overrun, so the test shows nothing");
     read_ok(1, pair_addr(0, REG_CNT_RX_OVERRUN), data);
-    check(data == rx_end.drops, $sformatf(
+    check(rx_end.tag("overrun"), data == rx_end.drops, $sformatf(
           "%s: CNT_RX_OVERRUN %0d, the reference dropped %0d", rx_end.label, data, rx_end.drops));
     check_decoder(data_symbols / 2);
   endtask
@@ -728,35 +744,48 @@ class mz_b2b_uc1 extends mz_b2b_startup;
   // Work counters of every pair: the last pass, and the totals over a run.
   // The counters of a pass are loaded at the edge that ends slot 4, so the
   // four reads of one pair are made from slot 6 of one frame, and the chips
-  // are read in parallel.
+  // are read in parallel. Each read also takes the testbench's count of
+  // updating passes up to the same pass.
   task read_totals(output longint unsigned prod[B2B_CHIPS][TB_PAIRS],
                    output longint unsigned upd[B2B_CHIPS][TB_PAIRS],
-                   output longint unsigned frame[B2B_CHIPS][TB_PAIRS]);
+                   output longint unsigned frame[B2B_CHIPS][TB_PAIRS],
+                   output longint unsigned updating[B2B_CHIPS][TB_PAIRS]);
     fork
-      read_chip_totals(0, prod[0], upd[0], frame[0]);
-      read_chip_totals(1, prod[1], upd[1], frame[1]);
+      read_chip_totals(0, prod[0], upd[0], frame[0], updating[0]);
+      read_chip_totals(1, prod[1], upd[1], frame[1], updating[1]);
     join
   endtask
 
-  task read_chip_totals(int c, output longint unsigned prod[TB_PAIRS],
-                        output longint unsigned upd[TB_PAIRS],
-                        output longint unsigned frame[TB_PAIRS]);
+  task read_chip_totals(
+      int c, output longint unsigned prod[TB_PAIRS], output longint unsigned upd[TB_PAIRS],
+      output longint unsigned frame[TB_PAIRS], output longint unsigned updating[TB_PAIRS]);
     logic [31:0] data;
     for (int p = 0; p < TB_PAIRS; p++) begin
+      mz_b2b_end e = env.ends[c][p];
+      bit last_updates;
       to_slot(B2B_UC1_READ_SLOT);
       frame[p] = env.frame;
+      check("testbench", e.updating_passes(env.frame, updating[p], last_updates), $sformatf(
+            "testbench: no count of updating passes of %s for frame %0d", e.label, env.frame));
       read_ok(c, pair_addr(p, REG_EC_PROD_TOTAL), data);
       prod[p] = data;
       read_ok(c, pair_addr(p, REG_EC_UPD_TOTAL), data);
       upd[p] = data;
       read_ok(c, pair_addr(p, REG_EC_PROD_LAST), data);
-      check(data == B2B_EC_PRODUCTS, $sformatf(
-            "%s: EC_PROD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
+      check(e.tag("work_counters"), data == B2B_EC_PRODUCTS, $sformatf(
+            "%s: EC_PROD_LAST %0d, expected %0d", e.label, data, B2B_EC_PRODUCTS));
       read_ok(c, pair_addr(p, REG_EC_UPD_LAST), data);
-      check(data == B2B_EC_PRODUCTS, $sformatf(
-            "%s: EC_UPD_LAST %0d, expected %0d", env.ends[c][p].label, data, B2B_EC_PRODUCTS));
-      check(env.frame == frame[p], $sformatf(
-            "testbench: the counter reads of %s spread over two frames", env.ends[c][p].label));
+      check(e.tag("work_counters"), data == (last_updates ? B2B_EC_PRODUCTS : 0), $sformatf(
+            "%s: EC_UPD_LAST %0d, expected %0d because the update conditions of the pass %s",
+            e.label,
+            data,
+            last_updates ? B2B_EC_PRODUCTS : 0,
+            last_updates ? "hold" : "do not hold"
+            ));
+      check(e.tag("uc1_updates"), data == B2B_EC_PRODUCTS, $sformatf(
+            "%s: EC_UPD_LAST %0d, expected %0d", e.label, data, B2B_EC_PRODUCTS));
+      check("testbench", env.frame == frame[p], $sformatf(
+            "testbench: the counter reads of %s spread over two frames", e.label));
     end
   endtask
 
@@ -767,6 +796,8 @@ class mz_b2b_uc1 extends mz_b2b_startup;
     longint unsigned upd1[B2B_CHIPS][TB_PAIRS];
     longint unsigned first[B2B_CHIPS][TB_PAIRS];
     longint unsigned last[B2B_CHIPS][TB_PAIRS];
+    longint unsigned updating0[B2B_CHIPS][TB_PAIRS];
+    longint unsigned updating1[B2B_CHIPS][TB_PAIRS];
     logic [31:0] data;
 
     tb_info($sformatf(
@@ -783,9 +814,9 @@ class mz_b2b_uc1 extends mz_b2b_startup;
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) env.ends[c][p].start_mse();
     end
-    read_totals(prod0, upd0, first);
+    read_totals(prod0, upd0, first, updating0);
     frames(run_symbols);
-    read_totals(prod1, upd1, last);
+    read_totals(prod1, upd1, last, updating1);
     frames(B2B_TRACEBACK + 4);
 
     report_startup();
@@ -795,26 +826,40 @@ class mz_b2b_uc1 extends mz_b2b_startup;
         longint unsigned products = (prod1[c][p] - prod0[c][p]) & 32'hFFFF_FFFF;
         longint unsigned updates = (upd1[c][p] - upd0[c][p]) & 32'hFFFF_FFFF;
         longint unsigned symbols = last[c][p] - first[c][p];
+        longint unsigned updating = updating1[c][p] - updating0[c][p];
         longint unsigned expected = symbols * B2B_EC_PRODUCTS;
         tb_info($sformatf(
-                "%s: %0d products and %0d updates over %0d symbols, slicer MSE %.2f dB, float model %.2f dB",
+                "%s: %0d products and %0d updates over %0d symbols, %0d of them with the update conditions, slicer MSE %.2f dB, float model %.2f dB",
                 e.label,
                 products,
                 updates,
                 symbols,
+                updating,
                 e.mse_design_db(),
                 e.mse_float_db()
                 ));
-        check(products == expected && updates == expected, $sformatf(
-              "%s: %0d products and %0d updates, expected %0d of each",
+
+        // Every pass counts its products, and its updates where the update conditions hold
+        check(
+            e.tag("work_counters"), products == expected, $sformatf(
+            "%s: %0d products over %0d symbols, expected %0d", e.label, products, symbols, expected
+            ));
+        check(e.tag("work_counters"), updates == updating * B2B_EC_PRODUCTS, $sformatf(
+              "%s: %0d updates, expected %0d for the %0d symbols whose update conditions hold",
               e.label,
-              products,
               updates,
-              expected
+              updating * B2B_EC_PRODUCTS,
+              updating
               ));
+
+        // Use case 1 keeps every loop adapting through the run
+        check(e.tag("uc1_updates"), updates == expected, $sformatf(
+              "%s: %0d updates over %0d symbols, expected %0d", e.label, updates, symbols, expected
+              ));
+
         foreach (B2B_UC1_COUNTERS[i]) begin
           read_ok(c, pair_addr(p, B2B_UC1_COUNTERS[i]), data);
-          check(data == 0, $sformatf(
+          check(e.tag("converters"), data == 0, $sformatf(
                 "%s: counter 0x%03h reads %0d, a converter sample was missed",
                 e.label,
                 B2B_UC1_COUNTERS[i],
@@ -822,7 +867,7 @@ class mz_b2b_uc1 extends mz_b2b_startup;
                 ));
         end
         read_ok(c, pair_addr(p, REG_CNT_RX_OVERRUN), data);
-        check(data == e.drops, $sformatf(
+        check(e.tag("overrun"), data == e.drops, $sformatf(
               "%s: CNT_RX_OVERRUN %0d, the reference dropped %0d", e.label, data, e.drops));
       end
     end
@@ -911,15 +956,15 @@ class mz_b2b_uc4 extends mz_b2b_startup;
     snap_end.snap_last   = '1;
     frames(2);
     read_ok(snap_chip, pair_addr(snap_pair, REG_STATUS), data);
-    check(data[STATUS_SNAP_IN_FORCE], $sformatf(
+    check(snap_end.tag("snapshot"), data[STATUS_SNAP_IN_FORCE], $sformatf(
           "%s: SNAP_IN_FORCE clear two frames after SNAP_REQ", snap_end.label));
     read_snapshot("first", differences);
-    check(differences == 0, $sformatf(
+    check(snap_end.tag("model"), differences == 0, $sformatf(
           "%s: %0d snapshot words differ from the model", snap_end.label, differences));
     frames(20);
     read_snapshot("20 frames later", differences);
     check(
-        differences == 0, $sformatf(
+        snap_end.tag("model"), differences == 0, $sformatf(
         "%s: %0d snapshot words differ from the model after 20 frames", snap_end.label, differences
         ));
     to_slot(2);
@@ -940,10 +985,10 @@ class mz_b2b_uc4 extends mz_b2b_startup;
       for (int p = 0; p < TB_PAIRS; p++) begin
         mz_b2b_end e = env.ends[c][p];
         if (p == changed_pair) continue;
-        check(
-            e.design_state == ST_DATA && e.transitions.size() != 0 &&
+        check(e.tag("other_pairs"),
+              e.design_state == ST_DATA && e.transitions.size() != 0 &&
                 e.transition_frames[$] < change_frame,
-            $sformatf("%s: left DATA while pair %0d changed", e.label, changed_pair));
+              $sformatf("%s: left DATA while pair %0d changed", e.label, changed_pair));
       end
     end
     check_decoder(data_symbols);

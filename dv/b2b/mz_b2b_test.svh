@@ -26,6 +26,7 @@ localparam real B2B_REF_SHARE = 1.0;
 localparam real B2B_MSE_TOLERANCE_DB = 0.5;
 localparam int B2B_ERLE_WINDOW = 2000;
 localparam real B2B_ERLE_TOLERANCE_DB = 0.1;
+localparam int B2B_ERROR_LIMIT = 1000;
 
 virtual class mz_b2b_test;
   mz_b2b_env env;
@@ -36,7 +37,12 @@ virtual class mz_b2b_test;
 
   function new(string name, mz_b2b_env env);
     this.name = name;
-    this.env  = env;
+    this.env = env;
+
+    // Run on past the expected failures of a known failure, so that the
+    // comparison with the model and the closing checks still report. Each
+    // kind of datapath difference is printed at most a few times per end.
+    tb_error_limit = B2B_ERROR_LIMIT;
   endfunction
 
   pure virtual task body();
@@ -77,8 +83,8 @@ virtual class mz_b2b_test;
     while (env.frame < last) sync();
   endtask
 
-  function void check(bit condition, string msg);
-    if (!condition) tb_error(msg);
+  function void check(string check_name, bit condition, string msg);
+    if (!condition) b2b_error(check_name, msg);
   endfunction
 
   // APB transfers on one chip
@@ -103,8 +109,8 @@ virtual class mz_b2b_test;
     xfer(c, req);
     done_cycle = req.done_cycle;
     if (req.err) begin
-      tb_error($sformatf("chip %0d: write of 0x%08h to 0x%04h completed with PSLVERR", c, data, addr
-               ));
+      b2b_error("apb", $sformatf(
+                "chip %0d: write of 0x%08h to 0x%04h completed with PSLVERR", c, data, addr));
     end
   endtask
 
@@ -116,7 +122,8 @@ virtual class mz_b2b_test;
     req.gap   = env.apb[c].draw_gap();
     xfer(c, req);
     data = req.rdata;
-    if (req.err) tb_error($sformatf("chip %0d: read of 0x%04h completed with PSLVERR", c, addr));
+    if (req.err)
+      b2b_error("apb", $sformatf("chip %0d: read of 0x%04h completed with PSLVERR", c, addr));
   endtask
 
   // Global reset of both chips, with the strobe grids placed from frame 0.
@@ -144,14 +151,14 @@ virtual class mz_b2b_test;
   task load_channel();
     string folder = {B2B_CASES, "/", plan.loop};
     string channel = {B2B_CASES, "/", plan.channel, "/channel.mem"};
-    check(mz_b2b_table_load(B2B_TABLE_ECHO, {folder, "/echo.mem"}) == B2B_TABLE_STEPS,
+    check("setup", mz_b2b_table_load(B2B_TABLE_ECHO, {folder, "/echo.mem"}) == B2B_TABLE_STEPS,
           "echo table not loaded");
-    check(mz_b2b_table_load(B2B_TABLE_CHANNEL, channel) == B2B_TABLE_STEPS,
+    check("setup", mz_b2b_table_load(B2B_TABLE_CHANNEL, channel) == B2B_TABLE_STEPS,
           "channel table not loaded");
     for (int p = 0; p < TB_PAIRS; p++) begin
       for (int q = 0; q < TB_PAIRS; q++) begin
         if (q == p) continue;
-        check(mz_b2b_table_load(
+        check("setup", mz_b2b_table_load(
               B2B_TABLE_NEXT + TB_PAIRS * p + q, $sformatf("%s/next_%0d%0d.mem", folder, p, q)
               ) == B2B_TABLE_STEPS, $sformatf("NEXT table %0d%0d not loaded", p, q));
       end
@@ -205,7 +212,7 @@ virtual class mz_b2b_test;
     int value;
     values.delete();
     if (fd == 0) begin
-      tb_error($sformatf("cannot open %s", path));
+      b2b_error("setup", $sformatf("cannot open %s", path));
       return;
     end
     while ($fgets(
@@ -223,7 +230,7 @@ virtual class mz_b2b_test;
     logic [31:0] data;
 
     read_case(B2B_SHAPER, shaper);
-    check(shaper.size() == SHP_WORDS, "test shaper not read");
+    check("setup", shaper.size() == SHP_WORDS, "test shaper not read");
     if (c == 1) write_ok(c, REG_CHIP_CTRL, CHIP_CTRL_RESET | 32'h1);
 
     for (int p = 0; p < TB_PAIRS; p++) begin
@@ -264,7 +271,7 @@ virtual class mz_b2b_test;
       e.tx_bits = plan.rx_bits;
     end
     read_ok(c, REG_CHIP_CTRL, data);
-    check(data[0] == c[0], $sformatf("chip %0d: CHIP_CTRL.ROLE reads %0d", c, data[0]));
+    check("setup", data[0] == c[0], $sformatf("chip %0d: CHIP_CTRL.ROLE reads %0d", c, data[0]));
   endtask
 
   // RX_GAIN of one pair, which the model takes at the boundary after the write
@@ -297,7 +304,7 @@ virtual class mz_b2b_test;
       if (p == 0) first = frame_of(done_cycle);
     end
     frame = frame_of(done_cycle);
-    check(first == frame, $sformatf(
+    check("testbench", first == frame, $sformatf(
           "testbench: chip %0d commits spread over frames %0d to %0d", c, first, frame));
     for (int p = 0; p < TB_PAIRS; p++) begin
       env.ends[c][p].pending_state = state;
@@ -313,7 +320,7 @@ virtual class mz_b2b_test;
       commit_chip(0, master_state, frame[0]);
       commit_chip(1, slave_state, frame[1]);
     join
-    check(frame[0] == frame[1], $sformatf(
+    check("testbench", frame[0] == frame[1], $sformatf(
           "testbench: commits landed in frames %0d and %0d", frame[0], frame[1]));
     frames(1);
   endtask
@@ -439,12 +446,15 @@ virtual class mz_b2b_test;
         if (e.model_pair >= 0) begin
           real model = e.model_erle_db();
           tb_info($sformatf("%s: ERLE of the fixed-point model %.2f dB", e.label, model));
-          check(
-              erle[c][p] - model <= B2B_ERLE_TOLERANCE_DB &&
+          check(e.tag("model"),
+                erle[c][p] - model <= B2B_ERLE_TOLERANCE_DB &&
                 model - erle[c][p] <= B2B_ERLE_TOLERANCE_DB,
-              $sformatf(
-              "%s: echo training ERLE %.2f dB, the model gives %.2f dB", e.label, erle[c][p], model
-              ));
+                $sformatf(
+                "%s: echo training ERLE %.2f dB, the model gives %.2f dB",
+                e.label,
+                erle[c][p],
+                model
+                ));
         end
       end
     end
@@ -473,8 +483,10 @@ virtual class mz_b2b_test;
               "%s: %s slicer MSE of the fixed-point model %.2f dB", e.label, what, e.mse_model_db()
               ));
         end
-        check(e.mse_symbols > 0, $sformatf("%s: no %s symbols measured", e.label, what));
-        check(measured - model <= B2B_MSE_TOLERANCE_DB && model - measured <= B2B_MSE_TOLERANCE_DB,
+        check(e.tag("mse_window"), e.mse_symbols > 0, $sformatf(
+              "%s: no %s symbols measured", e.label, what));
+        check(e.tag("float_mse"),
+              measured - model <= B2B_MSE_TOLERANCE_DB && model - measured <= B2B_MSE_TOLERANCE_DB,
               $sformatf(
               "%s: %s slicer MSE %.2f dB, float model %.2f dB, tolerance %.1f dB",
               e.label,
@@ -532,13 +544,14 @@ virtual class mz_b2b_test;
             errors,
             bit_errors
             ));
-    check(compared >= e.rx_beats.size() - settle - 2 * B2B_TRACEBACK && compared > 0, $sformatf(
+    check(e.tag("payload"),
+          compared >= e.rx_beats.size() - settle - 2 * B2B_TRACEBACK && compared > 0, $sformatf(
           "%s: only %0d of %0d received beats lined up with the payload",
           e.label,
           compared,
           e.rx_beats.size()
           ));
-    check(errors == 0, $sformatf(
+    check(e.tag("payload"), errors == 0, $sformatf(
           "%s: %0d received beats differ from the payload sent", e.label, errors));
   endfunction
 
@@ -566,13 +579,13 @@ virtual class mz_b2b_test;
                 e.phases.size(),
                 limit
                 ));
-        check(e.phases.size() > 0, $sformatf("%s: no phase words kept", e.label));
-        check(moves > 0, $sformatf(
+        check(e.tag("timing"), e.phases.size() > 0, $sformatf("%s: no phase words kept", e.label));
+        check(e.tag("timing"), moves > 0, $sformatf(
               "%s: phase word stays at %0d, the timing loop does not run",
               e.label,
               e.phases.size() != 0 ? e.phases[0] : -1
               ));
-        check(high - low <= limit, $sformatf(
+        check(e.tag("wander"), high - low <= limit, $sformatf(
               "%s: phase word wanders %0d, limit %0d", e.label, high - low, limit));
         e.phase_on = 0;
       end
@@ -591,13 +604,13 @@ virtual class mz_b2b_test;
                 e.beats_compared,
                 e.beat_errors
                 ));
-        check(e.beats_compared >= minimum, $sformatf(
+        check(e.tag("beats"), e.beats_compared >= minimum, $sformatf(
               "%s: only %0d beats compared with the model's decoder, at least %0d expected",
               e.label,
               e.beats_compared,
               minimum
               ));
-        check(e.beat_errors == 0, $sformatf(
+        check(e.tag("model"), e.beat_errors == 0, $sformatf(
               "%s: %0d decoded beats differ from the model's decoder", e.label, e.beat_errors));
       end
     end

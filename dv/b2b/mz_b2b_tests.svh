@@ -82,7 +82,7 @@ class mz_b2b_data extends mz_b2b_test;
       for (int p = 0; p < TB_PAIRS; p++) begin
         check_payload(c, p, B2B_PAYLOAD_SETTLE);
         read_ok(c, pair_addr(p, REG_CNT_RX_OVERRUN), data);
-        check(data == 0 && env.ends[c][p].drops == 0, $sformatf(
+        check(env.ends[c][p].tag("overrun"), data == 0 && env.ends[c][p].drops == 0, $sformatf(
               "%s: CNT_RX_OVERRUN %0d, %0d beats dropped by the reference, both expected 0",
               env.ends[c][p].label,
               data,
@@ -159,7 +159,7 @@ class mz_b2b_postcursor extends mz_b2b_test;
                   real'(exact) / B2B_DFE_ONE,
                   channel
                   ));
-          check(int'(signed'(data[23:0])) == exact, $sformatf(
+          check(e.tag("model"), int'(signed'(data[23:0])) == exact, $sformatf(
                 "%s: b_1 reads %0d, the fixed-point model gives %0d",
                 e.label,
                 int'(signed'(data[23:0])),
@@ -169,7 +169,8 @@ class mz_b2b_postcursor extends mz_b2b_test;
           tb_info($sformatf(
                   "%s: b_1 %.4f, float model %.4f, channel %.4f", e.label, b1, model, channel));
           check(
-              b1 - model <= B2B_B1_TOLERANCE && model - b1 <= B2B_B1_TOLERANCE, $sformatf(
+              e.tag("float_b1"), b1 - model <= B2B_B1_TOLERANCE && model - b1 <= B2B_B1_TOLERANCE,
+              $sformatf(
               "%s: b_1 %.4f, float model %.4f, tolerance %.2f", e.label, b1, model, B2B_B1_TOLERANCE
               ));
         end
@@ -186,8 +187,9 @@ class mz_b2b_postcursor extends mz_b2b_test;
                     e.mon_float
                 )
                 ));
-        check(b2b_db(monitor) - b2b_db(e.mon_float) <= B2B_MSE_TOLERANCE_DB && b2b_db(e.mon_float
-              ) - b2b_db(monitor) <= B2B_MSE_TOLERANCE_DB, $sformatf(
+        check(e.tag("float_mon"), b2b_db(monitor) - b2b_db(e.mon_float
+              ) <= B2B_MSE_TOLERANCE_DB && b2b_db(e.mon_float) - b2b_db(monitor
+              ) <= B2B_MSE_TOLERANCE_DB, $sformatf(
               "%s: MON_PWR_E %.2f dB, float model %.2f dB, tolerance %.1f dB",
               e.label,
               b2b_db(
@@ -247,11 +249,12 @@ class mz_b2b_duplex extends mz_b2b_test;
           real model = e.model_erle_db();
           tb_info($sformatf("%s: full-duplex ERLE of the fixed-point model %.2f dB", e.label, model
                   ));
-          check(duplex - model <= B2B_ERLE_TOLERANCE_DB && model - duplex <= B2B_ERLE_TOLERANCE_DB,
+          check(e.tag("model"),
+                duplex - model <= B2B_ERLE_TOLERANCE_DB && model - duplex <= B2B_ERLE_TOLERANCE_DB,
                 $sformatf(
                 "%s: full-duplex ERLE %.2f dB, the model gives %.2f dB", e.label, duplex, model));
         end
-        check(duplex >= erle[c][p] - B2B_TRAIN_ERLE_DROP_DB, $sformatf(
+        check(e.tag("duplex_erle"), duplex >= erle[c][p] - B2B_TRAIN_ERLE_DROP_DB, $sformatf(
               "%s: full-duplex ERLE %.2f dB fell more than %0d dB below the training ERLE %.2f dB",
               e.label,
               duplex,
@@ -259,7 +262,7 @@ class mz_b2b_duplex extends mz_b2b_test;
               erle[c][p]
               ));
 
-        check(e.power_windows.size() >= 2, $sformatf(
+        check(e.tag("slicer_power"), e.power_windows.size() >= 2, $sformatf(
               "%s: %0d slicer power windows", e.label, e.power_windows.size()));
         if (e.power_windows.size() < 2) continue;
         first  = e.power_windows[0];
@@ -270,7 +273,7 @@ class mz_b2b_duplex extends mz_b2b_test;
         end
         tb_info($sformatf(
                 "%s: slicer input power per %0d symbols (dB):%s", e.label, e.power_window, line));
-        check(first > 0.0 && lowest >= B2B_POWER_FALL * first, $sformatf(
+        check(e.tag("slicer_power"), first > 0.0 && lowest >= B2B_POWER_FALL * first, $sformatf(
               "%s: slicer input power fell from %.2f dB to %.2f dB in DUPLEX_TRAIN",
               e.label,
               b2b_db(
@@ -326,7 +329,8 @@ class mz_b2b_backpressure extends mz_b2b_test;
     to_slot(B2B_BEAT_ENTRY_SLOT + 1);
     for (int c = 0; c < B2B_CHIPS; c++) begin
       for (int p = 0; p < TB_PAIRS; p++) begin
-        check(env.ends[c][p].model_pair < 0 || env.ends[c][p].fifo_level == 0, $sformatf(
+        check("testbench", env.ends[c][p].model_pair < 0 || env.ends[c][p].fifo_level == 0,
+              $sformatf(
               "testbench: %s receive FIFO reference holds %0d beats before the hold",
               env.ends[c][p].label,
               env.ends[c][p].fifo_level
@@ -344,7 +348,7 @@ class mz_b2b_backpressure extends mz_b2b_test;
         drops_before[c][p] = e.drops;
         if (e.model_pair < 0) continue;
         tb_info($sformatf("%s: receive FIFO reference reached %0d beats", e.label, e.max_level));
-        check(e.max_level == B2B_RX_FIFO_DEPTH, $sformatf(
+        check(e.tag("backpressure"), e.max_level == B2B_RX_FIFO_DEPTH, $sformatf(
               "%s: the receive FIFO reference reached %0d beats, not %0d",
               e.label,
               e.max_level,
@@ -371,18 +375,18 @@ class mz_b2b_backpressure extends mz_b2b_test;
                 drops_before[c][p]
                 ));
         if (e.model_pair < 0) continue;
-        check(drops_before[c][p] == 0, $sformatf(
+        check(e.tag("backpressure"), drops_before[c][p] == 0, $sformatf(
               "%s: %0d beats dropped with the sink held for %0d",
               e.label,
               drops_before[c][p],
               B2B_RX_FIFO_DEPTH
               ));
-        check(e.drops >= long_hold - B2B_RX_FIFO_DEPTH - 2, $sformatf(
+        check(e.tag("backpressure"), e.drops >= long_hold - B2B_RX_FIFO_DEPTH - 2, $sformatf(
               "%s: %0d beats dropped with the sink held for %0d", e.label, e.drops, long_hold));
-        check(data == e.drops, $sformatf(
+        check(e.tag("overrun"), data == e.drops, $sformatf(
               "%s: CNT_RX_OVERRUN %0d, the reference drops %0d", e.label, data, e.drops));
         read_ok(c, pair_addr(p, REG_IRQ_STATUS), data);
-        check(data[IRQ_RX_OVERRUN], $sformatf(
+        check(e.tag("irq"), data[IRQ_RX_OVERRUN], $sformatf(
               "%s: IRQ_STATUS.RX_OVERRUN clear after overruns", e.label));
       end
     end
