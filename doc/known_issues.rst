@@ -32,12 +32,15 @@ Tests that fail
 ---------------
 
 These tests fail against the present design and are listed in
-``dv/tests/known_failures.list``, so ``make test`` reports them without
-failing. In every one of them the design equals the fixed-point model in
-every compared value (x, dg, residual, z, y, a, e, xf and ``pll_phase_o``
-on pairs 0 and 1 of both chips, and every decoded beat against the model's
+``dv/tests/known_failures.list`` with the checks that they fail. A run of
+one of them counts as a known failure only when those checks are its only
+errors, so the comparison with the fixed-point model, the work counters of
+``b2b_uc1`` and the beats of the pairs that carry data still fail the step.
+In every one of them the design equals the fixed-point model in every
+compared value (x, dg, residual, z, y, a, e, xf and ``pll_phase_o`` on
+pairs 0 and 1 of both chips, and every decoded beat against the model's
 decoder). They fail on the link itself, which the model shows in the same
-way. The figures are from one run of each (seed 1, random start,
+way. The figures are from one run of each (seed 1, random start, as in
 ``make test``).
 
 =========================== ==========================================================
@@ -46,51 +49,63 @@ Test                        Stimulus, expected and seen
 ``b2b_freq_ref_reset``      Sequencer startup on the short loop at +100 ppm with
                             ``SEQ_SEG2`` 4,096, the slave's pair 0 held in reset and
                             the master's never started. Expected: every beat of
-                            pairs 1 to 3 right. Seen: slave pair 3's phase word
-                            settles at the wrap (64,918 at the end) and crosses it
-                            21 times, so pair 3 of both chips never leaves
-                            DFE_EXPORT. Pairs 1 and 2 carry 3,394 and 3,420 beats
-                            without an error, the reference is pair 1 with the hold
-                            low in DATA, and the PLL's error is 6,723 words (6,711
-                            locked).
+                            pairs 1 to 3 right. Seen: pair 3 of both chips reaches
+                            DATA, but slave pair 3 leaves it through the loss
+                            detector 1,580 symbols later with 1,145 of its 1,433
+                            beats wrong, and only 1,486 of master pair 3's 2,006
+                            beats line up with the far end's payload. Pairs 1 and 2
+                            carry 1,908 to 1,934 beats without an error, the
+                            reference is pair 1 with the hold low in DATA, and the
+                            PLL's error is 6,735 words (6,710 locked). Failing
+                            checks: ``payload`` of pair 3.
 ``b2b_duplex_short``        Manual bring-up on the short loop without NEXT. Expected:
                             the full-duplex ERLE within 1 dB of the training ERLE.
-                            Seen: 38.1 to 41.7 dB on the master's pairs after 45.6 to
-                            47.8 dB, and 13.8 to 22.0 dB on the slave's after 42.6 to
-                            42.9 dB, with the DUPLEX_TRAIN slicer MSE at -33.8 to
-                            -35.7 dB, equal to the floating-point model within
-                            0.01 dB. The slave loses most for the reason given
-                            above. The master's loss is the residual of the
-                            normalized decision update (see the weaknesses).
+                            Seen: 38.0 to 41.9 dB on the master's pairs after 43.9 to
+                            48.2 dB, and 19.5 to 25.7 dB on the slave's after 42.6 to
+                            42.7 dB. The slave loses most because its timing loop
+                            moves the sampling phase after its echo training. The
+                            master's loss is the residual of the normalized
+                            decision update (see the weaknesses). Failing check:
+                            ``duplex_erle``.
 ``b2b_data_medium``,        Medium loop. Expected: as on the short loop. Seen: in
-``b2b_duplex_medium``       ``b2b_duplex_medium`` the full-duplex ERLE is 15.0 to
-                            16.2 dB on the master and 2.0 to 6.6 dB on the slave
-                            after 42.8 to 45.8 dB of training, and the slave's
-                            slicer MSE is -9 dB with its input power 3 to 4 dB
-                            down. In ``b2b_data_medium`` the phase words wander by
-                            7,206 to 799,797 and 2,566 to 2,989 of the 3,404 beats
-                            of each pair differ from the far end's payload, at a
-                            DATA slicer MSE of -28.8 dB, the variance of a uniform
-                            error. The timing loop has no good stable phase on this
-                            loop.
-``b2b_data_long``,          Long loop. Seen: in ``b2b_data_long`` the DATA slicer
-``b2b_duplex_long``         MSE is -28.8 to -29.0 dB, within 0.2 dB of the
-                            floating-point model, but the phase words wander 23,803
-                            to 1,025,463 and 2,948 to 2,992 of the 3,404 beats of
-                            each pair differ from the far end's payload. In
+``b2b_duplex_medium``       ``b2b_duplex_medium`` the full-duplex ERLE falls to -0.1
+                            to 18.0 dB on the master and 0.1 to 2.1 dB on the slave
+                            after 42.7 to 49.7 dB of training, slave pair 0's slicer
+                            input power falls by 3.2 dB, and the DUPLEX_TRAIN slicer
+                            MSE of pair 3 of both chips lies 0.6 and 1.0 dB from the
+                            testbench's floating-point equalizer. In
+                            ``b2b_data_medium`` the reference pair's phase word
+                            wanders 15,380 (master) and 318,086 (slave) against the
+                            limit of 4,096, and 2,787 to 2,980 of the 3,404 beats of
+                            each pair differ from the far end's payload, at a DATA
+                            slicer MSE of -28.8 dB, the variance of a uniform error.
+                            The timing loop has no good stable phase on this loop.
+                            Failing checks: ``duplex_erle``, ``slicer_power``,
+                            ``float_mse``, ``wander``, ``payload``.
+``b2b_data_long``,          Long loop. Seen: in ``b2b_data_long`` the reference
+``b2b_duplex_long``         pair's phase word wanders 710,579 (master) and 1,115,975
+                            (slave), and 2,950 to 2,979 of the 3,404 beats of each
+                            pair differ from the far end's payload. In
                             ``b2b_duplex_long`` (no NEXT) the full-duplex ERLE falls
-                            from 42.7 to 50.1 dB at the end of echo training to 1.7
-                            to 4.8 dB, and the DUPLEX_TRAIN slicer MSE is -6.1 to
-                            -7.5 dB against -5.1 to -8.0 dB of the floating-point
-                            model, more than 0.5 dB apart on five pairs.
+                            from 42.5 to 50.2 dB at the end of echo training to 1.2
+                            to 18.5 dB, the slave's slicer input power falls by 6 to
+                            12 dB, and the DUPLEX_TRAIN slicer MSE lies 0.6 to
+                            2.1 dB from the floating-point reference on master pair
+                            0 and slave pairs 0, 1 and 3. Failing checks:
+                            ``wander``, ``payload``, ``duplex_erle``,
+                            ``slicer_power``, ``float_mse``.
 ``b2b_uc1``                 Startup to DATA at 128-PAM, then 2,000 DATA symbols.
                             Expected: ``EC_UPD_TOTAL`` grows by 768 per symbol.
-                            Seen: every pair reaches DATA (frame 12,951), but the
-                            slicer error is that of a uniform error, so the link
-                            carries no data, and every pair leaves DATA through the
-                            loss detector between frames 14,440 and 14,547. The
-                            updates stop there. ``EC_PROD_TOTAL`` grows by exactly
-                            768 per symbol. See Data mode at 4 to 6 bits.
+                            Seen: every pair reaches DATA (frame 13,015) and leaves
+                            it through the loss detector 1,479 to 1,626 symbols into
+                            the run, in the design and the model alike, so the
+                            updates stop there and ``EC_UPD_LAST`` reads 0 at the
+                            end. The DATA slicer MSE is -46.7 to -47.1 dB, within
+                            0.2 dB of the floating-point model. ``EC_PROD_TOTAL``
+                            grows by exactly 768 per symbol, and both counters equal
+                            the testbench's count of passes and updating passes
+                            (``work_counters`` passes). See Data mode at 4 to 6
+                            bits. Failing check: ``uc1_updates``.
 =========================== ==========================================================
 
 Targets not met
