@@ -98,6 +98,8 @@ run_one() {
     echo "FAIL $label time-out after $timeout_s s"
   elif grep -q "TEST FAILED" "$log"; then
     echo "FAIL $label $(grep -m1 "TEST FAILED" "$log")"
+  elif [ -s "$dir/logs/$label.errors" ]; then
+    echo "FAIL $label $(head -n 1 "$dir/logs/$label.errors")"
   elif grep -q -E "^%(Error|Fatal)" "$log"; then
     echo "FAIL $label $(grep -m1 -E "^%(Error|Fatal)" "$log")"
   elif [ $status -ne 0 ]; then

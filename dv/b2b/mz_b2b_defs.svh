@@ -186,8 +186,11 @@ function automatic void b2b_error(string check_name, string msg);
   tb_error($sformatf("[%s] %s", check_name, msg));
 endfunction
 
+// Figure of a power ratio that was never measured
+localparam real B2B_NO_ERLE_DB = -999.0;
+
 function automatic real b2b_db(real ratio);
-  if (ratio <= 0.0) return -999.0;
+  if (ratio <= 0.0) return B2B_NO_ERLE_DB;
   return 10.0 * $log10(ratio);
 endfunction
 

@@ -1001,12 +1001,12 @@ class mz_b2b_end;
   endfunction
 
   function real erle_db();
-    if (erle_samples == 0 || erle_rest <= 0.0) return -999.0;
+    if (erle_samples == 0 || erle_rest <= 0.0) return B2B_NO_ERLE_DB;
     return b2b_db(erle_echo / erle_rest);
   endfunction
 
   function real model_erle_db();
-    if (model_erle_rest <= 0.0) return -999.0;
+    if (model_erle_rest <= 0.0) return B2B_NO_ERLE_DB;
     return b2b_db(model_erle_echo / model_erle_rest);
   endfunction
 

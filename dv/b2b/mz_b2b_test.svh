@@ -544,8 +544,9 @@ virtual class mz_b2b_test;
             errors,
             bit_errors
             ));
-    check(e.tag("payload"),
-          compared >= e.rx_beats.size() - settle - 2 * B2B_TRACEBACK && compared > 0, $sformatf(
+    check(e.tag("payload_none"), compared > 0, $sformatf(
+          "%s: no received beat lined up with the payload", e.label));
+    check(e.tag("payload"), compared >= e.rx_beats.size() - settle - 2 * B2B_TRACEBACK, $sformatf(
           "%s: only %0d of %0d received beats lined up with the payload",
           e.label,
           compared,

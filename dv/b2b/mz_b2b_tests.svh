@@ -254,6 +254,8 @@ class mz_b2b_duplex extends mz_b2b_test;
                 $sformatf(
                 "%s: full-duplex ERLE %.2f dB, the model gives %.2f dB", e.label, duplex, model));
         end
+        check(e.tag("erle_window"), duplex > B2B_NO_ERLE_DB && erle[c][p] > B2B_NO_ERLE_DB,
+              $sformatf("%s: no training or full-duplex ERLE measured", e.label));
         check(e.tag("duplex_erle"), duplex >= erle[c][p] - B2B_TRAIN_ERLE_DROP_DB, $sformatf(
               "%s: full-duplex ERLE %.2f dB fell more than %0d dB below the training ERLE %.2f dB",
               e.label,
@@ -262,7 +264,7 @@ class mz_b2b_duplex extends mz_b2b_test;
               erle[c][p]
               ));
 
-        check(e.tag("slicer_power"), e.power_windows.size() >= 2, $sformatf(
+        check(e.tag("power_window"), e.power_windows.size() >= 2, $sformatf(
               "%s: %0d slicer power windows", e.label, e.power_windows.size()));
         if (e.power_windows.size() < 2) continue;
         first  = e.power_windows[0];
