@@ -107,6 +107,9 @@ package mz_pkg;
     bits_t       tx_bits;
     bits_t       rx_bits;
     logic        in_reset;
+    // The pair is in reset in the next cycle. It follows a RESET write
+    // within the cycle, so it may only clear flops.
+    logic        in_reset_next;
     logic        shp_swap_req;
     logic        pre_load_req;
     logic        export_load;

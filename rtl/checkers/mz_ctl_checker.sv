@@ -18,6 +18,7 @@ module mz_ctl_checker
     input logic                                      rx_index_pending_q,
     input logic                                      reset_pending_q,
     input logic                                      in_reset_q,
+    input irq_t                                      irq_event,
     input irq_t                                      irq_status_q,
     input count_t      [               COUNTERS-1:0] count_q,
     input logic        [$clog2(MARKER_BITS + 1)-1:0] marker_count_q,
@@ -34,6 +35,17 @@ module mz_ctl_checker
     input logic                                      snap_release_pending,
     input snap_sel_t                                 snap_wait
 );
+
+  // IRQ_STATUS bit of each counter's event
+  function automatic int unsigned count_irq(int unsigned c);
+    case (c)
+      COUNT_TX_UNDERRUN: return IRQ_TX_UNDERRUN;
+      COUNT_RX_OVERRUN:  return IRQ_RX_OVERRUN;
+      COUNT_DAC_UNDER:   return IRQ_DAC_UNDER;
+      COUNT_ADC_OVER:    return IRQ_ADC_OVER;
+      default:           return IRQ_ADC_UNDER;
+    endcase
+  endfunction
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -214,6 +226,21 @@ module mz_ctl_checker
   a_lost_count :
   assert property (seq_lost |=> irq_status_q[IRQ_SIGNAL_LOST])
   else $error("IRQ_STATUS.SIGNAL_LOST not set on a loss");
+
+  // Flags and counters take an event at the edge that ends it
+  a_event_flag :
+  assert property (!in_reset_d |=> (irq_status_q & $past(irq_event)) == $past(irq_event))
+  else $error("IRQ_STATUS bit not set at the edge that ends its event");
+
+  for (genvar c = 0; c < COUNTERS; c++) begin : gen_count
+    a_count_step :
+    assert property (!in_reset_d && !cmd[CMD_CLEAR_COUNTERS] |=> count_q[c] == $past(
+        count_q[c]
+    ) + count_t'($past(
+        irq_event[count_irq(c)]
+    )))
+    else $error("pair counter %0d not stepped at the edge that sets its flag", c);
+  end
 
   a_guard_state :
   assert property (adapt_cfg_o.guard |-> state_q inside {ST_ECHO_TRAIN, ST_FAR_TRAIN,

@@ -13,6 +13,7 @@ module mz_tcs_checker
     input pre_wr_t     pre_wr_o,
     input tcs_status_t status_o,
     input tcs_event_t  event_o,
+    input logic        rx_overrun_o,
     input logic        payload_valid_o,
     input coef_req_t   coef_req_i,
     input coef_rsp_t   coef_rsp_o,
@@ -22,6 +23,7 @@ module mz_tcs_checker
   localparam slot_t Z_SLOT = slot_t'(38);
   localparam slot_t DEC_SLOT = slot_t'(40);
   localparam slot_t EVENT_SLOT = slot_t'(41);
+  localparam slot_t BEAT_SLOT = slot_t'(45);
   localparam int unsigned WIDE_W = RES_W + 2;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -148,9 +150,18 @@ module mz_tcs_checker
   assert property (!(coef_req_i.valid && coef_req_i.space == CS_DFE) |-> coef_rsp_o == '0)
   else $error("DFE window answers another space");
 
+  // Receive payload
+  a_overrun_slot :
+  assert property (rx_overrun_o |-> frame_i.slot == BEAT_SLOT)
+  else $error("receive overrun outside slot 45");
+
   // Pair reset
+  a_reset_payload :
+  assert property (in_reset |-> !payload_valid_o && !rx_overrun_o)
+  else $error("receive beat offered or dropped by a pair in reset");
+
   a_reset_clear :
-  assert property (in_reset |=> !dec_o.valid && !payload_valid_o && !status_o.rx_data &&
+  assert property (in_reset |=> !dec_o.valid && !status_o.rx_data &&
                    status_o.deframer == DF_SEARCH && !status_o.hold_far && !status_o.far_ack &&
                    !status_o.far_marker && !pre_wr_o.valid)
   else $error("decision unit not cleared by the pair reset");

@@ -85,8 +85,9 @@ module mz_tcs_rx_fifo_checker
   else $error("beat into a full receive FIFO not dropped");
 
   a_overrun_pulse :
-  assert property (!clear_i |=> overrun_o == $past(drop))
-  else $error("receive overrun pulse does not follow a dropped beat");
+  assert property (overrun_o == (beat_i.valid && fifo_count_q == FULL_COUNT &&
+      !(valid_o && ready_i)))
+  else $error("receive overrun not flagged in the cycle of the dropped beat");
 
   // Pair reset
   a_clear_empty :

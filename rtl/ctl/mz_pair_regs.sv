@@ -486,20 +486,21 @@ module mz_pair_regs
   // Keep the marker count and the events for the bound checkers
   logic unused_checked;
 
-  assign unused_checked     = ^{marker_count_q, irq_event};
+  assign unused_checked      = ^{marker_count_q, irq_event};
 
   // Drive the pair
-  assign cfg_o.state        = state_q;
-  assign cfg_o.role         = role_i;
-  assign cfg_o.tx_bits      = tx_bits_q;
-  assign cfg_o.rx_bits      = rx_bits_q;
-  assign cfg_o.in_reset     = in_reset_q;
-  assign cfg_o.shp_swap_req = cmd[CMD_SHP_SWAP];
-  assign cfg_o.pre_load_req = cmd[CMD_PRE_LOAD] | seq_pre_load;
-  assign cfg_o.export_load  = seq_export_load;
-  assign cfg_o.export_ack   = tcs_status_i.hold_far;
-  assign cfg_o.tx_data_next = tx_next_data;
+  assign cfg_o.state         = state_q;
+  assign cfg_o.role          = role_i;
+  assign cfg_o.tx_bits       = tx_bits_q;
+  assign cfg_o.rx_bits       = rx_bits_q;
+  assign cfg_o.in_reset      = in_reset_q;
+  assign cfg_o.in_reset_next = in_reset_d;
+  assign cfg_o.shp_swap_req  = cmd[CMD_SHP_SWAP];
+  assign cfg_o.pre_load_req  = cmd[CMD_PRE_LOAD] | seq_pre_load;
+  assign cfg_o.export_load   = seq_export_load;
+  assign cfg_o.export_ack    = tcs_status_i.hold_far;
+  assign cfg_o.tx_data_next  = tx_next_data;
 
-  assign state_next_o       = state_d;
+  assign state_next_o        = state_d;
 
 endmodule

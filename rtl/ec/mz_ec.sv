@@ -675,6 +675,7 @@ module mz_ec
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
     ctl_cfg_i.tx_data_next,
+    ctl_cfg_i.in_reset_next,
     cfg_i.freeze,
     cfg_i.guard,
     cfg_i.leak_shift,

@@ -192,6 +192,7 @@ module mz_nlms
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
     ctl_cfg_i.tx_data_next,
+    ctl_cfg_i.in_reset_next,
     cfg_i.rx_gain,
     cfg_i.dc_shift
   };

@@ -335,6 +335,7 @@ module mz_shp
     ctl_cfg_i.export_load,
     ctl_cfg_i.export_ack,
     ctl_cfg_i.tx_data_next,
+    ctl_cfg_i.in_reset_next,
     sym_i.on,
     coef_req_i.wdata[DATA_W-1:SHP_COEF_W]
   };

@@ -150,11 +150,12 @@ module mz_tcs
       .growth_valid_o(vit_growth_valid)
   );
 
-  // Receive payload
+  // Receive payload. Empty the FIFO at the edge that starts a pair reset,
+  // because valid must be low from the first cycle of the reset.
   mz_tcs_rx_fifo u_rx_fifo (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (clear),
+      .clear_i  (ctl_cfg_i.in_reset_next),
       .beat_i   (vit_fifo_beat),
       .valid_o  (payload_valid_o),
       .data_o   (payload_data_o),

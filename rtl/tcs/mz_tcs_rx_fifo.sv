@@ -27,7 +27,6 @@ module mz_tcs_rx_fifo
   logic   [RX_FIFO_CNT_W-1:0] fifo_count_q;
   logic                       fifo_valid_q;
   entry_t                     fifo_head_q;
-  logic                       fifo_overrun_q;
 
   // A beat leaving in the same cycle makes room for the new one
   logic                       pop;
@@ -95,20 +94,12 @@ module mz_tcs_rx_fifo
     end
   end
 
-  // Overrun
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_overrun_q <= 1'b0;
-    end else if (clear_i) begin
-      fifo_overrun_q <= 1'b0;
-    end else begin
-      fifo_overrun_q <= drop;
-    end
-  end
+  assign valid_o = fifo_valid_q;
+  assign data_o = fifo_head_q.data;
+  assign bits_o = fifo_head_q.bits;
 
-  assign valid_o   = fifo_valid_q;
-  assign data_o    = fifo_head_q.data;
-  assign bits_o    = fifo_head_q.bits;
-  assign overrun_o = fifo_overrun_q;
+  // Report a drop in its own cycle, because the control unit registers it
+  // into the overrun flag and counter
+  assign overrun_o = drop;
 
 endmodule

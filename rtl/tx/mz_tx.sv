@@ -61,8 +61,8 @@ module mz_tx
   pre_coef_t                    read_word;
   logic                         unused_ctl;
 
-  // Leave the receive rate and shaper swap to their own units
-  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req};
+  // Tie off the fields that other units use
+  assign unused_ctl = ^{ctl_cfg_i.rx_bits, ctl_cfg_i.shp_swap_req, ctl_cfg_i.in_reset_next};
 
   assign clear = ctl_cfg_i.in_reset;
   assign boundary = frame_i.last;
