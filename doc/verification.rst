@@ -116,11 +116,6 @@ registers                                    sequencer and monitor reads before 
                                              the transmitter's pulse. ``FAR_BITS`` is checked
                                              once ``HOLD_FAR`` is set, as it has no reset
                                              value.
-``CNT_RX_OVERRUN``,                           Not checked in slots 46 and 47 while the
-``IRQ_STATUS.RX_OVERRUN``,                   reference FIFO is full with no pop in slot 45,
-``IRQ_SUMMARY``, ``irq_o``                   because the model decides the overrun only in
-                                             slot 47. ``irq_o`` is not checked in slot 0
-                                             after an overrun either.
 ``RX_DATA_INDEX``                            Checked in frames whose data mode equals that of
                                              the frame before. In manual DATA the receive
                                              side is in data mode from the first DATA frame.
@@ -278,7 +273,7 @@ Signal                     Type             Compared with the model
 ``pll_phase_o``            port             bits 31:16 of Theta(n) from slot 45 of frame n
                                             to slot 44 of frame n + 1, zero in reset
 ``rx_payload_*``           ports            every beat leaving with its bit count, in
-                                            order, and valid in slots 0 to 44
+                                            order, and valid in every cycle
 ========================== ================ ===============================================
 
 Every pulse of symbol n comes in frame n before the decision call, so the
@@ -452,8 +447,29 @@ Test                         What it checks                                     
                              loop's echo path. The sinks are held from an empty FIFO    ``CNT_RX_OVERRUN``,
                              for 16 frames, which must leave exactly 16 beats and no    ``IRQ_STATUS.RX_OVERRUN`` and ``irq_o``
                              overrun, then for 40 frames, which must drop at least 23.
-                             Counter, flag and ``irq_o`` read against the reference,
-                             and every beat compared before and after.
+                             In the second hold ``CNT_RX_OVERRUN`` is read in slots 44
+                             to 47 of every frame, each time with ``IRQ_STATUS`` or
+                             ``IRQ_SUMMARY`` two slots apart. Counter, flag and
+                             ``irq_o`` read against the reference, and every beat
+                             compared before and after.
+``rx_overrun_timing``        Each pair in turn in manual DATA at 3 bits with            Cycle of the receive overrun, its flag,
+                             ``RX_OVERRUN`` enabled and its sink held, so that every    count, ``IRQ_SUMMARY`` and ``irq_o``
+                             beat from the 65th DATA frame on is dropped. For 11
+                             frames, most with the flag cleared in slot 38,
+                             ``IRQ_STATUS.RX_OVERRUN``, ``CNT_RX_OVERRUN`` and
+                             ``IRQ_SUMMARY`` are read in slots 44 to 47, where each
+                             drop must show from slot 46, and ``irq_o`` is sampled in
+                             slots 46 and 47, where it must show from slot 47. A pop in
+                             slot 45 saves the frame's beat and a pop in slot 46 does
+                             not.
+``rx_payload_reset``         One pair at a time in manual DATA at 3 bits, with its      Payload ports in a pair reset, receive
+                             transmit beats withheld and its sink held for 60 frames.   FIFO emptied by a pair reset
+                             ``PAIR_CMD.RESET`` completes in slot 44, 45, 46, 47, 0, 1,
+                             30 or 31, each pair twice, with the sink ready from that
+                             cycle on. One beat must leave in the write cycle.
+                             ``rx_payload_valid_o`` and ``tx_payload_ready_o`` must be
+                             low from the next cycle until three frames after the
+                             reset, and no further beat may leave.
 ``rx_path_metrics``          All four pairs in manual DATA at 3 to 6 bits, first for    Modular path metrics through wraparound,
                              300 symbols with ``RX_GAIN`` zero and the echo canceller   tied add-compare-selects and tied best
                              frozen, so that y(n) is zero, midway between the subsets,  states at the top level

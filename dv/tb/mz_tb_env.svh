@@ -230,10 +230,7 @@ class mz_tb_env;
   // irq_o follows IRQ_SUMMARY one cycle later
   function void check_irq();
     bit expected = 0;
-    for (int p = 0; p < TB_PAIRS; p++) begin
-      if (pairs[p].rxd.overrun_open(slot) || (slot == 0 && pairs[p].rxd.overrun_now)) return;
-      expected |= pairs[p].req_prev;
-    end
+    for (int p = 0; p < TB_PAIRS; p++) expected |= pairs[p].req_prev;
     irq_checks++;
     if (vif.irq_o !== expected) begin
       tb_error($sformatf(
@@ -340,7 +337,6 @@ class mz_tb_env;
     pr.rxd.model_symbol(frame, mz_model_seq_status(p) [SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);
-    if (pr.rxd.overrun_now) pr.raise(IRQ_RX_OVERRUN, CNT_RX_OVERRUN);
     pr.d1 = 0;
     pr.d0 = 0;
     if (pr.rx.last_saturations != 0) begin
@@ -408,6 +404,11 @@ class mz_tb_env;
     if (slot == BEAT_LAST_SLOT + 1 && pr.underrun_pend) begin
       pr.raise(IRQ_TX_UNDERRUN, CNT_TX_UNDERRUN);
       pr.underrun_pend = 0;
+    end
+
+    // Receive beat of this frame, dropped if the FIFO is full with no pop
+    if (slot == RXD_BEAT_SLOT && pr.rxd.enter_beat(pr.state_act, pr.state_prev)) begin
+      pr.raise(IRQ_RX_OVERRUN, CNT_RX_OVERRUN);
     end
 
     // Saturation counts of the last pass

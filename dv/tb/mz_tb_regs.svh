@@ -112,10 +112,7 @@ class mz_tb_regs;
           mask[STATUS_TX_DATA] = 0;
         end
       end
-      REG_IRQ_STATUS: begin
-        value = 32'(pr.irq_status);
-        if (pr.rxd.overrun_open(slot)) mask[IRQ_RX_OVERRUN] = 0;
-      end
+      REG_IRQ_STATUS: value = 32'(pr.irq_status);
       REG_IRQ_ENABLE: value = 32'(pr.irq_enable);
       REG_TX_DATA_INDEX: begin
         value = 32'(pr.tx_index_view);
@@ -147,10 +144,7 @@ class mz_tb_regs;
         value = pr.cnt[CNT_TX_UNDERRUN];
         known = !pr.cnt_open[CNT_TX_UNDERRUN];
       end
-      REG_CNT_RX_OVERRUN: begin
-        value = pr.cnt[CNT_RX_OVERRUN];
-        known = !pr.rxd.overrun_open(slot);
-      end
+      REG_CNT_RX_OVERRUN: value = pr.cnt[CNT_RX_OVERRUN];
       REG_CNT_DAC_UNDER: value = pr.cnt[CNT_DAC_UNDER];
       REG_CNT_ADC_OVER: begin
         value = pr.cnt[CNT_ADC_OVER];
@@ -204,10 +198,7 @@ class mz_tb_regs;
       REG_CHIP_STATUS: value = {29'h0, ref_hold, ref_in_use};
       REG_FRAME_COUNT: value = 32'(frame);
       REG_IRQ_SUMMARY: begin
-        for (int p = 0; p < TB_PAIRS; p++) begin
-          value[p] = pairs[p].request();
-          if (pairs[p].rxd.overrun_open(slot)) mask[p] = 0;
-        end
+        for (int p = 0; p < TB_PAIRS; p++) value[p] = pairs[p].request();
       end
       REG_PAIRS: value = PAIRS_VALUE;
       default: known = 0;

@@ -102,7 +102,9 @@ localparam int RXD_FFE_READ_SLOT = 26;
 localparam int RXD_DFE_UPDATE_TAPS = 8;
 localparam int RXD_DFE_READ_SLOT = 8;
 localparam int RXD_DFE_READ_TAPS = 4;
+localparam int unsigned RXD_FLAG_FAR_MARKER = 2;
 localparam int unsigned RXD_FLAG_ACK_SENT = 3;
+localparam int RXD_TRACEBACK = 48;
 localparam int unsigned RXD_REG_FRAMES = 64;
 
 // Observation points of one pair in one cycle, filled by the testbench
@@ -197,13 +199,12 @@ class mz_tb_rxd_ref;
   mz_tb_rxd_item_t phase_seen[$];
   longint unsigned phases_checked;
 
-  // Receive FIFO: beats in it, pops from the entry slot on, overruns. A beat
-  // that meets a pop of the full FIFO in the entry slot takes its place.
+  // Receive FIFO: beats in it, the beat of this frame and whether it was
+  // dropped, overruns
   int fifo_level;
-  int pops_after_entry;
-  bit pop_at_entry;
+  bit beat_entered;
+  bit beat_dropped;
   longint unsigned overruns;
-  bit overrun_now;
   int fifo_peak;
 
   // Decoder statistics of the model: tied add-compare-selects, symbols
@@ -272,9 +273,8 @@ class mz_tb_rxd_ref;
     phase_of.delete();
     phase_seen.delete();
     fifo_level = 0;
-    pops_after_entry = 0;
-    pop_at_entry = 0;
-    overrun_now = 0;
+    beat_entered = 0;
+    beat_dropped = 0;
     fifo_peak = 0;
     status_valid = 0;
     flags_valid = 0;
@@ -441,26 +441,22 @@ class mz_tb_rxd_ref;
     // Phase word, decided by the model call of this frame from slot 45 on
     phase_check(obs.phase, frame, slot);
 
-    // Receive payload port: valid against the reference level wherever the
-    // level is known, every pop compared in order
-    if (slot < RXD_BEAT_SLOT) begin
-      valid_checked++;
-      if (obs.rx_valid !== (fifo_level > 0)) begin
-        tb_error($sformatf(
-                 "pair %0d frame %0d slot %0d: rx_payload_valid_o %b with %0d beats in the FIFO",
-                 pair,
-                 frame,
-                 slot,
-                 obs.rx_valid,
-                 fifo_level
-                 ));
-      end
+    // Receive payload port: valid against the reference level, every pop
+    // compared in order
+    valid_checked++;
+    if (obs.rx_valid !== (fifo_level > 0)) begin
+      tb_error($sformatf(
+               "pair %0d frame %0d slot %0d: rx_payload_valid_o %b with %0d beats in the FIFO",
+               pair,
+               frame,
+               slot,
+               obs.rx_valid,
+               fifo_level
+               ));
     end
     if (obs.rx_valid === 1'b1 && obs.rx_ready === 1'b1) begin
       push_observed(RXD_STREAM_BEAT, longint'(obs.rx_data), longint'(obs.rx_bits), frame, slot);
       fifo_level--;
-      if (slot >= RXD_BEAT_SLOT) pops_after_entry++;
-      if (slot == RXD_BEAT_SLOT) pop_at_entry = 1;
     end
 
     // Status and flags for the model call at the end of the frame
@@ -531,12 +527,30 @@ class mz_tb_rxd_ref;
     reads.push_back(rd);
   endfunction
 
-  // An overrun counts at the edge that ends slot 45, two cycles before the
-  // model call decides it, so the counter and flag are open in slots 46 and 47
-  // while the FIFO is full
-  function bit overrun_open(int slot);
-    return enabled && slot > RXD_BEAT_SLOT && !pop_at_entry &&
-        fifo_level + pops_after_entry >= RXD_FIFO_DEPTH;
+  // Whether a beat enters in slot 45 of the frame in progress. The call of
+  // symbol n - 1 took symbol n - 48 out of the traceback, and the beat enters
+  // in frame n unless that frame leaves data mode, which discards it.
+  function bit beat_due(int state, int state_prev);
+    bit export_run = state == ST_DFE_EXPORT && state_prev == ST_DFE_EXPORT;
+    bit data_mode = state == ST_DATA ||
+        (flags[RXD_FLAG_FAR_MARKER] && (state == ST_SWITCHOVER || export_run));
+    return enabled && rx_data != 0 && data_index >= RXD_TRACEBACK - 1 && data_mode;
+  endfunction
+
+  // Beat entry at the edge that ends slot 45, after the pop of that cycle.
+  // Returns 1 when the full FIFO drops the beat.
+  function bit enter_beat(int state, int state_prev);
+    beat_entered = beat_due(state, state_prev);
+    beat_dropped = 0;
+    if (!beat_entered) return 0;
+    if (fifo_level >= RXD_FIFO_DEPTH) begin
+      beat_dropped = 1;
+      overruns++;
+      return 1;
+    end
+    fifo_level++;
+    if (fifo_level > fifo_peak) fifo_peak = fifo_level;
+    return 0;
   endfunction
 
   // FFE or DFE window write that completed in a slot of a frame, same taps as a read
@@ -588,6 +602,7 @@ class mz_tb_rxd_ref;
   function void model_symbol(longint unsigned frame, bit ffe_on, bit snap_ffe, bit snap_dfe,
                              int rx_bits);
     int xf0, xf1, tap, value, beat, bits;
+    bit given;
     mz_tb_rxd_read_t keep[$];
     mz_tb_rxd_item_t waiting[$];
     mz_tb_rxd_regs_t regs_now;
@@ -629,20 +644,20 @@ class mz_tb_rxd_ref;
 
     settle(frame);
 
-    // Beat entering the FIFO in slot 45 of this frame
-    overrun_now = 0;
-    if (mz_model_rxd_beat(pair, beat, bits) != 0) begin
-      if (fifo_level + pops_after_entry >= RXD_FIFO_DEPTH && !pop_at_entry) begin
-        overruns++;
-        overrun_now = 1;
-      end else begin
-        fifo_level++;
-        push_expected(RXD_STREAM_BEAT, beat, bits, frame);
-      end
+    // Beat that entered or was dropped in slot 45 of this frame
+    given = mz_model_rxd_beat(pair, beat, bits) != 0;
+    if (given && beat_entered && !beat_dropped) push_expected(RXD_STREAM_BEAT, beat, bits, frame);
+    if (given != beat_entered) begin
+      tb_error($sformatf(
+               "testbench: pair %0d frame %0d: the reference %s a beat in slot 45, the model %s",
+               pair,
+               frame,
+               beat_entered ? "took" : "took no",
+               given ? "gives one" : "gives none"
+               ));
     end
-    if (fifo_level > fifo_peak) fifo_peak = fifo_level;
-    pops_after_entry = 0;
-    pop_at_entry = 0;
+    beat_entered = 0;
+    beat_dropped = 0;
 
     // Phase word of this frame and the words that waited for it
     phase_of[frame] = PHASE_W'(theta >>> 16);

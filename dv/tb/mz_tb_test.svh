@@ -177,35 +177,76 @@ virtual class mz_tb_test;
     err  = req.err;
   endtask
 
-  // Read that completes in a given slot of a given frame, with the value expected there
-  task read_expect_at(longint unsigned frame, int target, logic [15:0] addr, logic [31:0] expected,
-                      logic [31:0] mask, string what);
-    mz_tb_apb_req req = make_req(0, addr, '0, 4'h0, 0);
-    longint unsigned at = env.frame0_cycle + frame * TB_SLOTS + longint'(target);
+  function longint unsigned cycle_at(longint unsigned frame, int slot);
+    return env.frame0_cycle + frame * TB_SLOTS + longint'(slot);
+  endfunction
+
+  // Transfer that completes in a given slot of a given frame
+  task xfer_in(longint unsigned frame, int target, mz_tb_apb_req req, string what);
+    longint unsigned at = cycle_at(frame, target);
+    req.gap = 0;
     if (env.cycle + 2 > at) begin
       tb_error($sformatf("testbench: %s wanted in frame %0d slot %0d, too late", what, frame, target
                ));
     end
     while (env.cycle + 2 < at) sync();
     xfer(req);
-    tb_info($sformatf(
-            "%s: 0x%08h in frame %0d slot %0d",
-            what,
-            req.rdata,
-            env.frame_of(
-                req.done_cycle
-            ),
-            env.slot_of(
-                req.done_cycle
-            )
-            ));
     if (req.done_cycle != at) tb_error($sformatf("testbench: %s completed in another cycle", what));
-    if (req.err || (req.rdata & mask) !== (expected & mask)) begin
+  endtask
+
+  // Two transfers back to back that complete in given slots of a frame, at
+  // least two slots apart
+  task xfer_two_in(longint unsigned frame, int first_slot, mz_tb_apb_req first, int second_slot,
+                   mz_tb_apb_req second, string what);
+    longint unsigned at = cycle_at(frame, first_slot);
+    first.gap  = 0;
+    second.gap = second_slot - first_slot - 2;
+    if (second.gap < 0 || env.cycle + 2 > at) begin
+      tb_error($sformatf(
+               "testbench: %s wanted in frame %0d slots %0d and %0d, not possible",
+               what,
+               frame,
+               first_slot,
+               second_slot
+               ));
+    end
+    while (env.cycle + 2 < at) sync();
+    env.apb.enqueue(first);
+    env.apb.enqueue(second);
+    do sync(); while (!second.done);
+    if (first.done_cycle != at || second.done_cycle != cycle_at(frame, second_slot)) begin
+      tb_error($sformatf("testbench: %s completed in other cycles", what));
+    end
+  endtask
+
+  task read_in(longint unsigned frame, int target, logic [15:0] addr, output logic [31:0] data,
+               output bit err, input string what);
+    mz_tb_apb_req req = make_req(0, addr, '0, 4'h0, 0);
+    xfer_in(frame, target, req, what);
+    data = req.rdata;
+    err  = req.err;
+  endtask
+
+  task write_in(longint unsigned frame, int target, logic [15:0] addr, logic [31:0] data,
+                string what);
+    mz_tb_apb_req req = make_req(1, addr, data, 4'hF, 0);
+    xfer_in(frame, target, req, what);
+    if (req.err) tb_error($sformatf("%s completed with PSLVERR", what));
+  endtask
+
+  // Read that completes in a given slot of a given frame, with the value expected there
+  task read_expect_at(longint unsigned frame, int target, logic [15:0] addr, logic [31:0] expected,
+                      logic [31:0] mask, string what);
+    logic [31:0] data;
+    bit err;
+    read_in(frame, target, addr, data, err, what);
+    tb_info($sformatf("%s: 0x%08h in frame %0d slot %0d", what, data, frame, target));
+    if (err || (data & mask) !== (expected & mask)) begin
       tb_error($sformatf(
                "%s: PSLVERR %b data 0x%08h, expected 0x%08h under 0x%08h",
                what,
-               req.err,
-               req.rdata,
+               err,
+               data,
                expected,
                mask
                ));

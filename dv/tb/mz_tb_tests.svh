@@ -39,6 +39,8 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_rx_snapshot_loops rx_snapshot_loops;
   mz_tb_rx_ffe_rounding rx_ffe_rounding;
   mz_tb_rx_export_search rx_export_search;
+  mz_tb_rx_overrun_timing rx_overrun_timing;
+  mz_tb_rx_payload_reset rx_payload_reset;
 
   case (name)
     "tx_pam_all": begin
@@ -206,6 +208,14 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "rx_export_search": begin
       rx_export_search = new(env);
       return rx_export_search;
+    end
+    "rx_overrun_timing": begin
+      rx_overrun_timing = new(env);
+      return rx_overrun_timing;
+    end
+    "rx_payload_reset": begin
+      rx_payload_reset = new(env);
+      return rx_payload_reset;
     end
     default: return null;
   endcase

@@ -105,8 +105,9 @@ class mz_tb_rx_payload_backpressure extends mz_tb_ec_test;
   endfunction
 
   // Wait for an empty FIFO on every pair, then hold every sink for some frames
-  task hold_sinks(int count);
+  task hold_sinks(int count, bit read_drops = 0);
     bit empty;
+    longint unsigned first;
     do begin
       frames(1);
       to_slot(RXD_BEAT_SLOT - 4);
@@ -115,9 +116,29 @@ class mz_tb_rx_payload_backpressure extends mz_tb_ec_test;
     end while (!empty);
     to_slot(RXD_BEAT_SLOT - 1);
     for (int p = 0; p < TB_PAIRS; p++) env.payload.rx_hold[p] = 1;
-    tb_info($sformatf("sinks held from frame %0d for %0d frames", env.frame, count));
-    frames(count);
+    first = env.frame;
+    tb_info($sformatf("sinks held from frame %0d for %0d frames", first, count));
+    if (read_drops) begin
+      for (longint unsigned f = first + 1; f < first + count; f++) read_around_drop(f, f - first);
+    end
+    while (env.frame < first + count) sync();
     to_slot(RXD_BEAT_SLOT - 2);
+  endtask
+
+  // Counter, flag and IRQ_SUMMARY reads in slots 44 to 47, where a full FIFO
+  // drops the frame's beat at the edge that ends slot 45. Held frame 16 is
+  // the first to drop.
+  task read_around_drop(longint unsigned frame, longint unsigned held);
+    int p = urand_range(0, TB_PAIRS - 1);
+    mz_tb_apb_req count = make_req(0, pair_addr(p, REG_CNT_RX_OVERRUN), '0, 4'h0, 0);
+    mz_tb_apb_req flag = make_req(0, pair_addr(p, REG_IRQ_STATUS), '0, 4'h0, 0);
+    mz_tb_apb_req summary = make_req(0, REG_IRQ_SUMMARY, '0, 4'h0, 0);
+    case (held % 4)
+      0: xfer_two_in(frame, RXD_BEAT_SLOT - 1, count, RXD_BEAT_SLOT + 1, summary, "overrun reads");
+      1: xfer_two_in(frame, RXD_BEAT_SLOT, summary, RXD_BEAT_SLOT + 2, count, "overrun reads");
+      2: xfer_two_in(frame, RXD_BEAT_SLOT - 1, flag, RXD_BEAT_SLOT + 1, count, "overrun reads");
+      default: xfer_two_in(frame, RXD_BEAT_SLOT, count, RXD_BEAT_SLOT + 2, flag, "overrun reads");
+    endcase
   endtask
 
   task release_sinks();
@@ -156,7 +177,7 @@ class mz_tb_rx_payload_backpressure extends mz_tb_ec_test;
     frames(RXD_DATA_RUN);
 
     // Hold past the depth: every further beat is dropped and counted
-    hold_sinks(RXD_OVER_HOLD);
+    hold_sinks(RXD_OVER_HOLD, 1);
     release_sinks();
     frames(4);
     for (int p = 0; p < TB_PAIRS; p++) begin
