@@ -74,9 +74,9 @@ accepts the outcomes listed here and checks everything else exactly.
 ============================================ ===============================================
 Item                                         What the testbench accepts
 ============================================ ===============================================
-``CNT_TX_UNDERRUN`` after ``CLEAR_COUNTERS`` Not checked until the next clear or pair reset
-in slot 31 or 32 of a frame with an          when the clear falls between the underrun in
-underrun                                     slot 31 and its count at the edge that ends
+``CNT_TX_UNDERRUN`` after ``CLEAR_COUNTERS`` Not checked until the next clear or pair reset,
+in slot 31 or 32 of a frame with an          because the reference does not order such a
+underrun                                     clear against the count at the edge that ends
                                              slot 32
 ``SIGNAL_LOST``, ``CNT_SIGNAL_LOST``         The loss is taken as declared in slot 47 with
                                              the move to SILENCE, so both read the new value
@@ -134,9 +134,9 @@ start. An indexed commit takes ``RATE.TX_BITS`` as it is when
 equals ``COMMIT_INDEX``. ``STATE_CHANGE`` is set at every boundary where a
 commit changes the state. Tests avoid the few stimuli whose outcome the
 specification leaves open (a write to the export bank in the frame where export
-starts or ends), and the reference reports such a stimulus as a testbench
-error. On a slave chip, tests also avoid a change of ``REF_PAIR``, whose
-timing is not specified.
+starts), and the reference reports such a stimulus as a testbench
+error. On a slave chip, tests also avoid a change of ``REF_PAIR``, which the
+reference does not model.
 
 At the sequencer's move into DFE_EXPORT the reference loads the export bank
 with the model's rounded feedback taps after the decision call of the frame
@@ -1072,7 +1072,12 @@ Test                      What it checks
                           reference's drops. The four counters of a pair are read
                           from slot 6 of one frame, after the pass's counts are
                           loaded, so that they belong to one pass. The slicer MSE
-                          of every pair is printed beside the float model's.
+                          of every pair is printed beside the float model's. The
+                          work counters must also follow the passes of the echo
+                          canceller: 768 products in every pass and 768 updates in
+                          every pass whose update conditions hold, which the
+                          testbench works out for every end from the state, F(n)
+                          and the segment guard of each symbol.
 ``b2b_uc4``               Use case 4. Startup to DATA, then pair 3 changes to
                           4 bits per symbol at one index (master transmitter, slave
                           receiver), the master swaps its pair 3 shaper banks, which
@@ -1159,6 +1164,77 @@ by hand, pass ``+TEST=<name>`` and ``+SEED=<n>``. ``+SYMBOLS=<n>`` changes the
 length of ``tx_pam_all`` (symbols per rate), ``tx_long_jitter``,
 ``tx_modulo_boundary`` (the most symbols per rate) and the ``ec_erle_*`` tests
 (training symbols).
+
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails for a known reason is listed in
+``dv/tests/known_failures.list`` with the checks that it may fail and the
+reason. ``make test``, ``make link`` and ``make coverage`` count a failed run
+of a listed test as a known failure, which does not fail the step, only when
+all of these hold:
+
+- the run ended with the testbench's failure line,
+  ``TEST FAILED: NAME (N errors)``, and not with a time-out, a crash, the
+  watchdog or the error limit
+- it printed at least one error, and exactly as many error messages as the
+  failure line counts
+- every error message names one of the checks listed for the test
+
+Any other failure of a listed test fails the step, so a lost agreement with
+the model is never passed as known. A listed test that passes, or a listed
+check that no longer fails, is reported so that it can leave the list. The
+count is made by ``dv/mz_count_runs.py`` from each run's result line and the
+error messages kept beside its log.
+
+Every error of the back-to-back testbench starts with the name of its check
+in brackets. A check of one end also names the end, ``m`` for the master or
+``s`` for the slave followed by the pair (``[payload.s3]``). In the list you
+name a check for every end (``payload``), for the ends of one chip
+(``payload.s``) or for one end (``payload.s3``). The back-to-back tests stop
+at 1,000 errors instead of 50, so that the expected errors of a known
+failure never end a run before the comparison with the model and the closing
+checks have reported. The top-level and unit testbenches do not name their
+checks, so a test of theirs cannot be listed.
+
+=================== ===========================================================
+Check               Fails when
+=================== ===========================================================
+``model``           A value, state, export count, snapshot word or decoded beat
+                    differs from the fixed-point model and its decoder, or an
+                    ERLE differs from the model's by more than 0.1 dB
+``float_mse``       The slicer MSE lies more than 0.5 dB from the floating-point
+                    reference (``float_b1`` and ``float_mon`` for b_1 and
+                    ``MON_PWR_E`` in ``b2b_postcursor``)
+``mse_window``      An MSE window holds no symbol
+``duplex_erle``     The full-duplex ERLE falls more than 1 dB below the training
+                    ERLE
+``erle_window``     No training or full-duplex ERLE was measured
+``slicer_power``    The slicer input power falls by more than 3 dB in
+                    DUPLEX_TRAIN
+``power_window``    Fewer than two slicer power windows were measured
+``wander``          The phase word wanders past the test's limit (``timing``
+                    when it does not move at all)
+``payload``         Received beats differ from the far end's payload, or too
+                    few of them line up with it
+``payload_none``    No received beat lines up with the far end's payload
+``beats``           Fewer beats than the test needs are compared with the
+                    model's decoder
+``work_counters``   ``EC_PROD_*`` or ``EC_UPD_*`` differ from 768 products in
+                    every pass and 768 updates in every pass whose update
+                    conditions hold
+``uc1_updates``     The echo canceller does not update in every symbol of the
+                    use case 1 run
+``to_data``         A pair is not in DATA when the test expects every pair there
+``fail``, ``order`` A pair enters FAIL, or moves against the startup order
+=================== ===========================================================
+
+The other checks are named after what their test controls (``reference``,
+``pll``, ``integrator``, ``loss``, ``other_pairs``, ``drop``, ``rate``,
+``overrun``, ``backpressure``, ``converters``, ``snapshot``, ``shaper``,
+``marker``, ``status``, ``state``, ``irq``), and the testbench's own
+consistency checks are ``testbench``, ``setup``, ``apb``, ``channel``,
+``model_calls``, ``unknown``, ``pulses`` and ``dac_grid``.
 
 The echo paths and the test shaper in ``dv/tests/cases/`` are generated. To
 write them again and print the generator's checks:
@@ -1571,7 +1647,8 @@ the assertions and the cover points, and the models of the PDK macros.
 The targets are 90 % of the lines and 90 % of the branches, and every cover
 point hit at least once. The target fails when:
 
-- a run fails, unless its test is a listed known failure, or leaves no data
+- a run fails, unless it is a known failure (section Known failures), or
+  leaves no data
 - the line or the branch figure is under 90 %
 - a cover point is never hit and is not listed in
   ``dv/tests/known_uncovered.list`` with its reason
@@ -1579,7 +1656,9 @@ point hit at least once. The target fails when:
 
 A listed cover point that is hit is reported, so that it can leave the list.
 The list works as the known failures do, and each of its points is also a
-known issue.
+known issue. Coverage runs are given a Verilator error limit far above the
+testbench's own, so that a failed run ends with its failure line as in the
+simulator, and a run that prints any error fails.
 
 Test set
 ~~~~~~~~
@@ -1872,7 +1951,7 @@ Release runs
 ``make link`` runs the tests of ``dv/b2b/link.list`` in the back-to-back
 testbench, once each from a random start state, with ``LINK_TIMEOUT``
 (21,600 s) as the limit of each run, and prints the same count as
-``make test``. The listed known failures apply by test name. It runs
+``make test``. Known failures are counted as in ``make test``. It runs
 ``b2b_uc1`` (use case 1 with ``+FULL`` and ``+NEXT``), the three data tests,
 ``b2b_startup`` and the three full-duplex tests at the lengths given in
 section Lengths. A data or startup run is about 150,000 frames, against
