@@ -114,25 +114,26 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -0.74 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,178,739 cells).
-                                estimate                  The netlist timing, with wires by
-                                                          area and fan-out, gives -2.36 ns.
-                                                          Its worst paths, about 12.3 ns and
-                                                          34 or 35 levels, are the pair's
-                                                          event counters and the sequencer's
-                                                          export and loss counters in the
-                                                          control unit, whose increment
-                                                          starts at the pair's reset flag.
-                                                          Next are the transmitter's DATA
-                                                          symbol index (34 levels) and the
-                                                          monitor's growth average (50
-                                                          levels). Of the worst path, 5.82 ns
-                                                          are cell delay and 6.45 ns the
-                                                          wire-load estimate. Without wire
-                                                          loads every path meets the clock by
-                                                          2.00 ns or more. The timing loop
-                                                          now copies its gains in slot 42 and
+96 MHz at the slow corner,      -0.76 ns worst setup      Measured by ``make synth`` on the
+full design                     slack by the synthesis    present design (1,179,394 cells).
+                                estimate (-0.74 ns on the The netlist timing, with wires by
+                                previous revision)        area and fan-out, gives -2.72 ns.
+                                                          Its worst paths, about 12.6 ns and
+                                                          35 or 36 levels, are the
+                                                          transmitter's DATA symbol index, a
+                                                          32-bit increment in one cycle.
+                                                          Next are the pair's event counters
+                                                          in the control unit, whose
+                                                          increment starts at the pair's
+                                                          reset flag (34 levels), and the
+                                                          receive front end's DC difference
+                                                          (43 levels). Of the worst path,
+                                                          5.84 ns are cell delay and 6.74 ns
+                                                          the wire-load estimate. Without
+                                                          wire loads every path meets the
+                                                          clock by 2.13 ns or more. The
+                                                          timing loop now copies its gains
+                                                          in slot 42 and
                                                           forms Theta for each outcome of the
                                                           integrator's saturation beside it,
                                                           the reciprocal and the power update
@@ -141,8 +142,7 @@ full design                     slack by the synthesis    present design (1,178,
                                                           clears m(n) after the products when
                                                           no decision came, and the DC
                                                           difference takes the FIFO's sample
-                                                          ungated. None of these paths is
-                                                          among the ten worst. Earlier rounds
+                                                          ungated. Earlier rounds
                                                           split the feedback equalizer's sum
                                                           into carry-save form, picked the
                                                           high half of the echo lane and the
@@ -444,6 +444,16 @@ Link and back-to-back testbench
 - A back-to-back startup takes about 3 minutes of one core. The
   back-to-back tests therefore run once, from a random start state, and
   not a second time as listed.
+- In ``b2b_uc1`` only pairs 0 and 1 of each chip have a model, and the
+  reference of the work counters takes the state of pairs 2 and 3 from the
+  design. An end of pair 2 or 3 that left DATA early would fail only
+  ``uc1_updates``, which is listed for every end, so such a run would still
+  count as a known failure.
+- A known failure's list names the ends that failed in the seed-1 run, so a
+  design change that moves a failure to another end fails the step until
+  the list is updated.
+- The simulator exits non-zero for every failed test, so a crash after the
+  testbench's failure line cannot be told from a normal failed end.
 
 Clock offset and loop timing
 
@@ -656,6 +666,19 @@ Top-level testbench
   fails on ``pll_ref_pair_o`` and ``pll_ref_hold_o``. The model also does
   not follow a change of ``REF_PAIR`` on a slave chip and reports one as a
   testbench error, so the tests avoid it.
+- The reference of ``pll_phase_o`` cannot give Theta(n) in slot 45 of a
+  frame whose ``PAIR_CMD.RESET`` completes in slot 44, because the model's
+  call of that frame is not made. ``rx_payload_reset`` therefore keeps the
+  phase word at zero (``RX_GAIN`` zero, echo canceller frozen), and
+  ``rx_overrun_timing`` writes its reset in slot 38.
+- ``CNT_TX_UNDERRUN`` is not checked after a ``CLEAR_COUNTERS`` in slot 31
+  or 32 of an underrun frame until the next clear, although the interface
+  specification now orders the two (the count survives a clear in slot 31
+  and is dropped by one in slot 32).
+- The receive reference's guess of a frame's beat from the model's call of
+  the frame before is not exercised in data mode entered through the far
+  end's marker, which only the back-to-back tests reach. Its slot-47
+  comparison with the model's beat would report a wrong guess.
 - The decision scoreboard does not check an FFE or DFE read that completes
   in slots 0 to 10 unless a snapshot holds the set, and the model is not
   exact for a window write between a tap's update and its read while the
@@ -683,6 +706,13 @@ Design
   interface specification says that the request is dropped. The end state
   is the same, because the reset returns both banks to their reset values,
   but the swap or load is visible for one cycle.
+- A write to the export bank that completes in slot 47 of the last frame
+  before DFE_EXPORT completes without an error, but the export load at the
+  same edge overwrites it.
+- ``EXPORT_STATUS``, ``RX_PHASE`` and the other decision-unit status reads
+  return their reset values from the second cycle of a pair reset, one
+  edge later than the receive payload port. The interface specification
+  gives no cycle for them.
 - The chip has no lock flag for the timing loop, so the reference move
   takes the candidate that has been usable longest (its loop has run
   longest) as the pair that locked first.
@@ -702,14 +732,12 @@ Design
 
 Synthesis and layout
 
-- The worst paths of ``make synth`` (-2.36 ns in the netlist timing, 35
-  levels) are now in the control unit. The pair's event counters and the
-  sequencer's export and loss counters increment in one cycle from the
-  pair's reset flag. The transmitter's DATA symbol index (-2.13 ns, 34
-  levels) is a 32-bit increment in one cycle too, and the monitor's growth
-  average follows (-2.12 ns, 50 levels). No path of the receiver or the
-  step control is among the ten worst. Thousands of endpoints are still
-  negative.
+- The worst paths of ``make synth`` are the transmitter's DATA symbol
+  index (-2.72 ns in the netlist timing, 36 levels), a 32-bit increment in
+  one cycle, then the pair's event counters in the control unit, which
+  increment in one cycle from the pair's reset flag (-2.37 ns, 34 levels),
+  and the receive front end's DC difference (-2.34 ns, 43 levels).
+  Thousands of endpoints are still negative.
 - Synthesis builds an adder as a carry chain whenever its own estimate
   calls the clock met, and none of its options selects the adder form. The
   synthesis script lengthens register-to-register paths by 15 % in the
@@ -722,18 +750,19 @@ Synthesis and layout
 - The equivalence proofs of ``make pnr`` run in the checker's replace mode,
   in which registers can start in any state that serves the proof, so they
   do not show that the reset behaviour is equal.
-- Hold slack at the fast corner is 0.14 to 0.19 ns on every block, below
+- Hold slack at the fast corner is 0.13 to 0.19 ns on every block, below
   the hold margin of 0.2 ns that the flow aims at, though positive.
-- The layout figures of the README come from the design before its last
-  timing changes. A later ``make pnr`` on a revision between the two passed
-  on eight of the nine blocks. The receive unit was not laid out again, and
-  the final design has not been laid out.
+- The receive FIFO of the decision unit clears on the pair's next-state
+  reset flag, which comes from the APB write decode in the control unit.
+  The block layouts time this path as two halves with the assumed port
+  budget, and it is not among the ten worst paths of ``make synth``.
 - ``make gls`` simulates no timing (no SDF, cell models without specify
   blocks), and the netlist it builds with the units' ports kept misses the
   clock in synthesis and relaxes it, so it checks the function only. By
   default it runs two tests (``tx_underrun``, ``ec_counters``) once each,
   without the random-start pass. Thirteen more tests passed once on such a
-  netlist by hand.
+  netlist by hand. It was last run on an earlier revision, not on the
+  present design.
 - The gate-level top (``dv/gls/mz_gls_dut.svh``) repeats the port list of
   ``mz_top`` and names the observation points of four pairs one by one, so
   a new port or observation point must be added there too.
