@@ -124,7 +124,11 @@ undriven or multiply driven nets), `formal` (SymbiYosys proofs) and `mutants` (d
 one-line faults in copies of the RTL). `lint` and `selftest` run first, and
 the other steps then run side by side, their runs sharing `JOBS` cores
 (default: all). Each step prints its time and count at the end, followed by
-the total. `make link` runs the back-to-back tests at full length, which
+the total. A test that fails for a known reason is listed in
+`dv/tests/known_failures.list` with the checks that it fails, and its run
+counts as a known failure only when those checks are its only errors
+(Verification, section Known failures). `make link` runs the
+back-to-back tests at full length, which
 takes hours and is not part of `make ci`. `make synth` synthesizes the full
 design. `make loops` regenerates the test loop tables in `dv/tests/cases`
 and needs Python with NumPy and SciPy. The tools that run each step, and
@@ -172,9 +176,9 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 98.2 % line, 98.9 % branch, 99 of 99 cover points | 90 %, 90 %, every point | `make coverage` |
 | Duration of `make ci` through `.ci/run`, 8 cores | 41 min (2,480 s) on the design before 10 back-to-back tests and the back-to-back coverage run were added, missed; not measured on the present design | about half an hour | `.ci/run` |
-| Cells, area, SRAM macros (full design) | 1,178,739 cells, 21.61 mm2, 108 macros | | `make synth` |
-| Echo canceller per pair | 109,532 cells, 2.79 mm2, 27 macros | | `make synth` |
-| Worst setup slack at 96 MHz, slow corner | -0.74 ns by the synthesis estimate, -2.36 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
+| Cells, area, SRAM macros (full design) | 1,179,394 cells, 21.62 mm2, 108 macros | | `make synth` |
+| Echo canceller per pair | 109,717 cells, 2.79 mm2, 27 macros | | `make synth` |
+| Worst setup slack at 96 MHz, slow corner | -0.76 ns by the synthesis estimate, -2.72 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
 
 Layout of each block by `make pnr` at 96 MHz (target: every net routed, no
 router violation, setup and hold slack of 0 ns or more at both corners; each
@@ -184,21 +188,20 @@ routed netlist is proved equal to its RTL):
 |---|---|---|---|---|---|
 | DAC FIFO | 961 | 15,794 | 1.23 / 2.90 | 0.23 / 0.19 | 0 |
 | ADC FIFO | 995 | 15,568 | 1.19 / 2.89 | 0.24 / 0.19 | 0 |
-| NLMS step control | 16,509 | 194,313 | 1.84 / 4.89 | 0.31 / 0.17 | 0 |
-| Transmitter | 33,005 | 482,469 | 0.67 / 2.70 | 0.37 / 0.19 | 0 |
-| Shaper | 29,511 | 442,411 | 0.83 / 2.77 | 0.30 / 0.19 | 0 |
-| Control unit, one pair | 30,942 | 426,193 | 1.64 / 3.16 | 0.31 / 0.18 | 0 |
-| Decision unit | 47,811 | 698,045 | 0.62 / 2.78 | 0.51 / 0.17 | 0 |
-| Echo canceller, `LANES` 2, 4 macros | 18,090 | 439,357 | 1.37 / 2.96 | 0.21 / 0.16 | 0 |
-| Receive unit | 46,877 | 593,933 | 1.35 / 2.97 | 0.32 / 0.18 | 0 |
+| NLMS step control | 16,213 | 190,334 | 1.97 / 5.00 | 0.35 / 0.19 | 0 |
+| Transmitter | 34,065 | 494,310 | 0.91 / 2.81 | 0.35 / 0.19 | 0 |
+| Shaper | 29,599 | 440,083 | 0.80 / 2.74 | 0.36 / 0.18 | 0 |
+| Control unit, one pair | 30,842 | 424,824 | 1.70 / 3.13 | 0.40 / 0.18 | 0 |
+| Decision unit | 51,079 | 720,589 | 1.23 / 2.92 | 0.37 / 0.15 | 0 |
+| Echo canceller, `LANES` 2, 4 macros | 17,699 | 437,300 | 2.33 / 3.45 | 0.35 / 0.13 | 0 |
+| Receive unit | 50,855 | 630,386 | 1.24 / 2.94 | 0.20 / 0.16 | 0 |
 
 Each port has a maximum delay of 3.0 ns and a minimum of 0.3 ns (inputs)
-or -0.3 ns (outputs). The table comes from the design before its last
-timing changes in the RTL. A later run on a revision between the two passed
-the check on eight of the nine blocks, with the same or better setup slack
-and a fast-corner hold slack down to 0.14 ns (echo canceller). The receive
-unit was not laid out again. `make gls` passes its reset check and the two
-tests on the full netlist (1,166,076 cells), without timing.
+or -0.3 ns (outputs). Every block of the table was laid out from the
+present design, and each routed netlist was proved equal to its RTL.
+`make gls` passed its reset check and the two tests on the full netlist
+(1,166,076 cells), without timing, on an earlier revision; it was not run
+on the present design.
 
 ## Layout of the repository
 
