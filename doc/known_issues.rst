@@ -188,23 +188,16 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           -27.7 to -35.0 dB, where the code
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
-``make ci`` in about half an    41 minutes (2,480 s) on   Measured by ``.ci/run`` on a clean
-hour                            8 cores, on the design    clone with the steps side by side.
-                                before the loss, dropout, ``test`` took 2,442 s and
-                                marker error and clock    ``coverage`` 2,402 s of it. Two
-                                offset tests and the      attempts were made: the steps side
-                                back-to-back coverage run by side in one pool of slots, and
-                                                          the unknown-start pass limited to
-                                                          the first seed of each test with
-                                                          two coverage runs shortened. The
-                                                          10 back-to-back tests added since
-                                                          (3 to 8 minutes each in the
-                                                          simulator), the 2 loss tests run
-                                                          longer and the back-to-back
-                                                          coverage run (about 16 minutes)
-                                                          add more than that saves. The
-                                                          present design's time is not
-                                                          measured. On 2 cores CI's 2-hour
+``make ci`` in about half an    35 minutes (2,098 s) on   Measured by ``.ci/run`` on a clean
+hour                            8 cores, on the present   clone with the steps side by side,
+                                design                    with synthesis running beside it
+                                                          for its first minutes. ``test``
+                                                          took 2,065 s, ``coverage`` 1,961 s
+                                                          and ``mutants`` 1,645 s of it. The
+                                                          coverage build of the top-level
+                                                          and back-to-back testbenches took
+                                                          19 and 21 minutes on the loaded
+                                                          machine. On 2 cores CI's 2-hour
                                                           limit is at risk.
 =============================== ========================= ===================================
 
