@@ -240,18 +240,26 @@ virtual class mz_tb_test;
     logic [31:0] data;
     bit err;
     read_in(frame, target, addr, data, err, what);
-    tb_info($sformatf("%s: 0x%08h in frame %0d slot %0d", what, data, frame, target));
+    expect_read(data, err, expected, mask, what, frame, target);
+  endtask
+
+  // Read data against the value expected in its slot, under a mask
+  function void expect_read(logic [31:0] data, bit err, logic [31:0] expected, logic [31:0] mask,
+                            string what, longint unsigned frame, int slot);
+    tb_info($sformatf("%s: 0x%08h in frame %0d slot %0d", what, data, frame, slot));
     if (err || (data & mask) !== (expected & mask)) begin
       tb_error($sformatf(
-               "%s: PSLVERR %b data 0x%08h, expected 0x%08h under 0x%08h",
+               "%s in frame %0d slot %0d: PSLVERR %b data 0x%08h, expected 0x%08h under 0x%08h",
                what,
+               frame,
+               slot,
                err,
                data,
                expected,
                mask
                ));
     end
-  endtask
+  endfunction
 
   // Register helpers
   task pair_cmd(int p, int unsigned bits);

@@ -121,23 +121,6 @@ class mz_tb_rx_overrun_timing extends mz_tb_test;
     endcase
   endfunction
 
-  function void compare(mz_tb_apb_req req, logic [31:0] value, logic [31:0] mask, string what,
-                        longint unsigned frame, int slot);
-    tb_info($sformatf("%s: 0x%08h in frame %0d slot %0d", what, req.rdata, frame, slot));
-    if (req.err || (req.rdata & mask) !== (value & mask)) begin
-      tb_error($sformatf(
-               "%s in frame %0d slot %0d: PSLVERR %b data 0x%08h, expected 0x%08h under 0x%08h",
-               what,
-               frame,
-               slot,
-               req.err,
-               req.rdata,
-               value,
-               mask
-               ));
-    end
-  endfunction
-
   // The step's reads, back to back where both are planned
   task read_step(longint unsigned frame, mz_tb_rxf_step_t step, bit dropped);
     mz_tb_apb_req first = make_req(0, '0, '0, 4'h0, 0);
@@ -153,9 +136,11 @@ class mz_tb_rx_overrun_timing extends mz_tb_test;
                 first_what);
       xfer_two_in(frame, step.first_slot, first, step.second_slot, second, {
                   first_what, " and ", second_what});
-      compare(first, first_value, first_mask, first_what, frame, step.first_slot);
+      expect_read(first.rdata, first.err, first_value, first_mask, first_what, frame,
+                  step.first_slot);
     end
-    compare(second, second_value, second_mask, second_what, frame, step.second_slot);
+    expect_read(second.rdata, second.err, second_value, second_mask, second_what, frame,
+                step.second_slot);
   endtask
 
   task expect_irq(longint unsigned frame, int slot, bit expected);
