@@ -31,6 +31,8 @@ module mz_regs
 
   // Reference in use
   ref_pair_t                   ref_q;
+  ref_pair_t                   ref_cur;
+  logic                        slave_start_q;
   logic                        hold_q;
   logic                        release_q;
   ref_pair_t                   ref_d;
@@ -172,6 +174,18 @@ module mz_regs
     end
   end
 
+  // Mark the first cycle of a slave after a master, in which the reference
+  // in use is the REF_PAIR of the same CHIP_CTRL value as the role
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slave_start_q <= 1'b0;
+    end else begin
+      slave_start_q <= boundary & (role_active_q == ROLE_MASTER) & (role_next == ROLE_SLAVE);
+    end
+  end
+
+  assign ref_cur = slave_start_q ? ref_pair_q : ref_q;
+
   // Find usable pairs and the candidates of a move. A candidate is usable
   // in slot 47 and after the boundary, so a pair reset written in slot 47,
   // a failure or a state left at the boundary keeps a pair out.
@@ -214,8 +228,8 @@ module mz_regs
     end
   end
 
-  assign ref_usable          = pair_usable[ref_q];
-  assign ref_usable_next     = pair_usable_next[ref_q];
+  assign ref_usable          = pair_usable[ref_cur];
+  assign ref_usable_next     = pair_usable_next[ref_cur];
   assign preferred_candidate = pair_candidate[ref_pair_q];
 
   always_comb begin
@@ -240,7 +254,7 @@ module mz_regs
   // after the loss, and hold stays high for one more frame while the PLL
   // takes up the new pair's phase word.
   always_comb begin
-    ref_d     = ref_q;
+    ref_d     = ref_cur;
     hold_d    = hold_q;
     release_d = release_q;
     if (role_active_q == ROLE_MASTER) begin
@@ -261,7 +275,7 @@ module mz_regs
         hold_d    = 1'b0;
         release_d = 1'b0;
       end
-      if ((ref_q != ref_pair_q) && preferred_candidate) begin
+      if ((ref_cur != ref_pair_q) && preferred_candidate) begin
         ref_d = ref_pair_q;
       end
     end
