@@ -215,6 +215,8 @@ module mz_seq
   assign ack_seen = ack_sent_q | ack_sent_i;
   assign export_done = tcs_status_i.hold_far & ack_seen &
                        (tcs_status_i.far_ack | tcs_status_i.far_marker);
+  // The master moves on the quiet count of the boundary. The slave's arming
+  // and the exemption from the silence timeout keep the figure once reached.
   assign quiet_reached = quiet_done_q | quiet_hit_q;
 
   // Segments in which the far end must be heard
@@ -235,7 +237,7 @@ module mz_seq
         decide_segment = SEG_SILENCE;
       end
       ST_SILENCE: begin
-        if (role_i == ROLE_MASTER && quiet_reached) begin
+        if (role_i == ROLE_MASTER && quiet_hit_q) begin
           decide         = 1'b1;
           decide_state   = ST_ECHO_TRAIN;
           decide_segment = SEG_TRAIN2;
