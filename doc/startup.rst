@@ -28,8 +28,9 @@ Segment   Master                          Slave                           Length
 The sequencer runs while ``SEQ_CTRL.ENABLE`` is set and ``MODE.MANUAL`` is
 clear. It leaves IDLE for SILENCE at the first frame boundary at which both
 hold, also after a pair reset. Clearing ``ENABLE`` stops the sequencer with
-the pair in its present state, where ``SEQ_COUNT`` goes on counting and
-``SEQ_STATUS.SEGMENT`` keeps the segment that the pair was in. Reset the pair
+the pair in its present state, where ``SEQ_COUNT`` and the quiet, export and
+loss counts go on counting, a slave still arms, and ``SEQ_STATUS.SEGMENT``
+keeps the segment that the pair was in. Reset the pair
 to return it to IDLE before you set ``ENABLE`` again. Otherwise the sequencer
 continues from that state and segment with the counts it has reached, so a
 length or timeout that has passed acts at the next boundary.
@@ -142,7 +143,8 @@ consecutive quiet symbols and restarts at 0 at every symbol with energy. It
 is 21 bits wide and saturates.
 
 The slave arms its onset detection when the quiet count reaches
-``SEQ_QUIET``, and ``SEQ_STATUS.ONSET_WAIT`` is then set. Onset is the first
+``SEQ_QUIET``, and ``SEQ_STATUS.ONSET_WAIT`` is then set. ``ONSET_WAIT``
+reads 0 while the sequencer does not run. Onset is the first
 symbol with energy after that, and the slave moves to FAR_TRAIN. Its wait
 for onset has no time limit. The master moves to ECHO_TRAIN when its quiet
 count reaches 2 x ``SEQ_QUIET``. If the quiet count has not reached the
