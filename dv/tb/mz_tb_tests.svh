@@ -26,6 +26,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_seq_fail seq_fail;
   mz_tb_reset_commands reset_commands;
   mz_tb_ref_move_order ref_move_order;
+  mz_tb_ref_slave_start ref_slave_start;
   mz_tb_snap_reads snap_reads;
   mz_tb_coef_resets coef_resets;
   mz_tb_fifo_rate_offset fifo_rate_offset;
@@ -156,6 +157,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "ref_move_order": begin
       ref_move_order = new(env);
       return ref_move_order;
+    end
+    "ref_slave_start": begin
+      ref_slave_start = new(env);
+      return ref_slave_start;
     end
     "snap_reads": begin
       snap_reads = new(env);

@@ -603,3 +603,255 @@ class mz_tb_ref_move_order extends mz_tb_pll_ref_failover;
           "the reference saw the new pair lost other than twice");
   endtask
 endclass
+
+// First reference of a new slave, with the role's write at the end of a frame and REF_AUTO clear
+class mz_tb_ref_slave_start extends mz_tb_pll_ref_failover;
+  // Pair on pll_ref_pair_o as the test expects it, and the changes expected since the last mark
+  int shown;
+  longint unsigned hold_at[$];
+  longint unsigned ref_at[$];
+  int ref_to[$];
+
+  function new(mz_tb_env env);
+    super.new(env);
+    name   = "ref_slave_start";
+    budget = 20000;
+  endfunction
+
+  function logic [31:0] ctrl_word(bit role, int pair);
+    return {28'h0, 1'b0, 2'(pair), role};
+  endfunction
+
+  function void expect_ref(longint unsigned when, int pair);
+    if (pair == shown) return;
+    ref_at.push_back(when);
+    ref_to.push_back(pair);
+    shown = pair;
+  endfunction
+
+  // Run transfers back to back, each completing in its given cycle
+  task xfer_chain(mz_tb_apb_req reqs[$], longint unsigned done_at[$], string what);
+    if (env.cycle + 2 > done_at[0]) begin
+      tb_error($sformatf("testbench: %s wanted from %s, too late", what, at(done_at[0])));
+    end
+    foreach (reqs[i]) begin
+      reqs[i].gap = i == 0 ? 0 : int'(done_at[i] - done_at[i-1]) - 2;
+      if (reqs[i].gap < 0) tb_error($sformatf("testbench: %s has transfers too close", what));
+    end
+    while (env.cycle + 2 < done_at[0]) sync();
+    foreach (reqs[i]) env.apb.enqueue(reqs[i]);
+    do sync(); while (!reqs[reqs.size()-1].done);
+    foreach (reqs[i]) begin
+      if (reqs[i].done_cycle != done_at[i]) begin
+        tb_error($sformatf(
+                 "testbench: %s: transfer %0d completed in %s, wanted %s",
+                 what,
+                 i,
+                 at(
+                     reqs[i].done_cycle
+                 ),
+                 at(
+                     done_at[i]
+                 )
+                 ));
+      end
+    end
+  endtask
+
+  function mz_tb_apb_req status_req();
+    return make_req(0, REG_CHIP_STATUS, '0, 4'h0, 0);
+  endfunction
+
+  task expect_status(mz_tb_apb_req req, bit hold, int pair, string what);
+    logic [31:0] expected = {29'h0, hold, 2'(pair)};
+    tb_info($sformatf(
+            "CHIP_STATUS in %s (%s): 0x%08h, expected REF_HOLD %0d REF_IN_USE %0d",
+            at(
+                req.done_cycle
+            ),
+            what,
+            req.rdata,
+            hold,
+            pair
+            ));
+    check(!req.err && req.rdata === expected, $sformatf(
+          "CHIP_STATUS %s: PSLVERR %b data 0x%08h, expected 0x%08h",
+          what,
+          req.err,
+          req.rdata,
+          expected
+          ));
+  endtask
+
+  // Write MODE and COMMIT in one frame, so the state is in force from the next
+  task commit_in(int p, int state, longint unsigned frame);
+    int mode_slot = urand_range(6, 30);
+    int commit_slot = urand_range(mode_slot + 3, 43);
+    write_in(frame, mode_slot, pair_addr(p, REG_MODE), {24'h0, 4'(state), 3'h0, 1'b1}, $sformatf(
+             "MODE of pair %0d", p));
+    write_in(frame, commit_slot, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT, $sformatf(
+             "COMMIT of pair %0d", p));
+    tb_info($sformatf(
+            "pair %0d: MANUAL state %0d written in slot %0d, COMMIT in slot %0d of frame %0d",
+            p,
+            state,
+            mode_slot,
+            commit_slot,
+            frame
+            ));
+  endtask
+
+  // Become slave by a write in slot 47 or 46 of frame n, then make both pairs usable
+  task slave_start(int kind);
+    string what;
+    int old_pair = urand_range(0, TB_PAIRS - 1);
+    int earlier_pair;
+    int next_pair;
+    int role_slot;
+    longint unsigned n;
+    longint unsigned commit_frame;
+    longint unsigned usable_frame;
+    mz_tb_apb_req req;
+    mz_tb_apb_req ctrl;
+    mz_tb_apb_req leading;
+    mz_tb_apb_req trailing;
+
+    case (kind)
+      0: what = "ROLE and REF_PAIR written in slot 47";
+      1: what = "ROLE written earlier, REF_PAIR alone in slot 47";
+      default: what = "ROLE and REF_PAIR written in slot 46";
+    endcase
+    tb_info($sformatf("case: %s", what));
+    hold_at.delete();
+    ref_at.delete();
+    ref_to.delete();
+
+    // Start as master with the old REF_PAIR and REF_AUTO clear
+    req = make_req(1, REG_CHIP_CTRL, ctrl_word(0, old_pair), 4'hF, -1);
+    xfer(req);
+    check(!req.err, "CHIP_CTRL write failed");
+    expect_ref(req.done_cycle + 2, old_pair);
+    frames(urand_range(2, 4));
+    status_at(env.cycle + 3, 0, old_pair, "master");
+    n = env.frame + 1;
+
+    // Write ROLE first in the second case, with the old or a third pair
+    earlier_pair = old_pair;
+    if (kind == 1) begin
+      role_slot = urand_range(2, 40);
+      if (urand_range(0, 1) == 1)
+        earlier_pair = (old_pair + urand_range(1, TB_PAIRS - 1)) % TB_PAIRS;
+      req = make_req(1, REG_CHIP_CTRL, ctrl_word(1, earlier_pair), 4'hF, 0);
+      xfer_at_cycle(start_of(n) + role_slot, req);
+      check(!req.err, "CHIP_CTRL write of ROLE failed");
+      expect_ref(req.done_cycle + 2, earlier_pair);
+      tb_info($sformatf(
+              "ROLE slave with REF_PAIR %0d written in %s", earlier_pair, at(req.done_cycle)));
+    end
+    next_pair = (earlier_pair + urand_range(1, TB_PAIRS - 1)) % TB_PAIRS;
+    tb_info($sformatf(
+            "old REF_PAIR %0d, REF_PAIR %0d before the last write, new REF_PAIR %0d, frame n %0d",
+            old_pair,
+            earlier_pair,
+            next_pair,
+            n
+            ));
+
+    // Write CHIP_CTRL last in frame n and read CHIP_STATUS around it
+    ctrl = make_req(1, REG_CHIP_CTRL, ctrl_word(1, next_pair), 4'hF, 0);
+    leading = status_req();
+    trailing = status_req();
+    if (kind == 2) begin
+      xfer_chain('{ctrl, leading, trailing},
+                 '{start_of(n) + 46, start_of(n + 1), start_of(n + 1) + 2}, what);
+      expect_status(leading, 0, next_pair, "still master in slot 0");
+      expect_status(trailing, 1, next_pair, "slave in slot 2");
+      expect_ref(start_of(n + 1), next_pair);
+    end else begin
+      xfer_chain('{leading, ctrl, trailing},
+                 '{start_of(n) + 45, start_of(n) + 47, start_of(n + 1) + 1}, what);
+      expect_status(leading, 0, earlier_pair, "master in slot 45");
+      expect_status(trailing, 1, next_pair, "slave in slot 1");
+      expect_ref(start_of(n + 1) + 1, next_pair);
+    end
+    check(!ctrl.err, "CHIP_CTRL write of frame n failed");
+    hold_at.push_back(start_of(n + 1) + 1);
+
+    // Make the earlier REF_PAIR usable from frame n + 2, where it must not be taken
+    commit_in(earlier_pair, ST_FAR_TRAIN, n + 1);
+    status_at(start_of(n + 2), 1, next_pair, "earlier REF_PAIR usable");
+
+    // Make the new REF_PAIR usable some frames later, where hold falls at once
+    commit_frame = n + 1 + urand_range(1, 5);
+    commit_in(next_pair, ST_DUPLEX_TRAIN, commit_frame);
+    usable_frame = commit_frame + 1;
+    leading = status_req();
+    trailing = status_req();
+    xfer_chain('{leading, trailing}, '{start_of(usable_frame) - 2, start_of(usable_frame)},
+               "CHIP_STATUS around the boundary");
+    expect_status(leading, 1, next_pair, "slot 46 before REF_PAIR is usable");
+    expect_status(trailing, 0, next_pair, "first cycle with REF_PAIR usable");
+    hold_at.push_back(start_of(usable_frame));
+    frames_until(usable_frame + urand_range(2, 5));
+    status_at(env.cycle + 3, 0, next_pair, "both pairs usable");
+    expect_edges(what, hold_at, ref_at, ref_to);
+    back_to_master(next_pair);
+  endtask
+
+  // Reset every pair, then return to the master role while every pair is in IDLE
+  task back_to_master(int pair);
+    int order[$];
+    longint unsigned role_frame;
+    mz_tb_apb_req req;
+
+    tb_info("every pair reset, then back to the master role");
+    hold_at.delete();
+    for (int p = 0; p < TB_PAIRS; p++) order.push_back(p);
+    order.shuffle();
+    foreach (order[i]) begin
+      req = make_req(1, pair_addr(order[i], REG_PAIR_CMD), 1 << CMD_RESET, 4'hF, -1);
+      xfer(req);
+      check(!req.err, $sformatf("PAIR_CMD.RESET of pair %0d failed", order[i]));
+      if (order[i] == pair) hold_at.push_back(req.done_cycle + 1);
+    end
+    frames(3);
+    for (int p = 0; p < TB_PAIRS; p++) begin
+      check(!env.pairs[p].in_reset && env.pairs[p].state_act == ST_IDLE, $sformatf(
+            "testbench: pair %0d not in IDLE after its reset", p));
+    end
+    status_at(env.cycle + 3, 1, pair, "slave after the pair resets");
+
+    req = make_req(1, REG_CHIP_CTRL, ctrl_word(0, pair), 4'hF, -1);
+    xfer(req);
+    check(!req.err, "CHIP_CTRL write of the master role failed");
+    role_frame = env.frame_of(req.done_cycle) + 1;
+    hold_at.push_back(start_of(role_frame) + 1);
+    frames_until(role_frame + 2);
+    status_at(env.cycle + 3, 0, pair, "back to master");
+    expect_edges("back to master", hold_at, no_edges, no_pairs);
+    hold_at.delete();
+  endtask
+
+  task body();
+    int kinds[$] = '{0, 1, 2};
+
+    start();
+    env.timing.mark();
+    shown = 0;
+    kinds.shuffle();
+    foreach (kinds[i]) slave_start(kinds[i]);
+
+    tb_info($sformatf(
+            "timing reference: %0d slave cycles compared, %0d losses, %0d moves, %0d returns",
+            env.timing.slave_cycles,
+            env.timing.losses,
+            env.timing.moves,
+            env.timing.returns
+            ));
+    check(env.timing.moves == 0 && env.timing.returns == 0, $sformatf(
+          "the reference saw %0d moves and %0d returns with REF_AUTO clear, expected none",
+          env.timing.moves,
+          env.timing.returns
+          ));
+  endtask
+endclass
