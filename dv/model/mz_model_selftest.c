@@ -2452,6 +2452,51 @@ static void test_sequencer(void) {
   seq_run_answered(3, SLAVE, ST_FAR_TRAIN, 5, 0, &next, &events);
   check("slave's segment 4 goes on to DUPLEX_TRAIN", next, ST_DUPLEX_TRAIN);
 
+  /* A master stopped in SILENCE keeps its quiet count, which a loud symbol restarts */
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  seq_step(3, MASTER, 0, 0, 0, &events);
+  mz_model_seq_set(3, 0x02C, 0);
+  for (frames = 0; frames < 45; frames++) next = seq_step(3, MASTER, 0, 0, 0, &events);
+  check("stopped master stays in SILENCE past 2 x SEQ_QUIET", next, ST_SILENCE);
+  check("stopped master past its silence timeout", mz_model_seq_count(3) >= 40, 1);
+  mz_model_seq_set(3, 0x02C, 1);
+  check("no ONSET_WAIT on a master", (mz_model_seq_status(3) >> 4) & 1, 0);
+  next = seq_step(3, MASTER, 0, SEQ_LOUD, 0, &events);
+  check("loud symbol at the restart keeps the master in SILENCE", next, ST_SILENCE);
+  frames = seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("master needs 2 x SEQ_QUIET again after the restart", frames, 6);
+  check("figure reached while stopped spares the timeout", next, ST_ECHO_TRAIN);
+
+  /* A stopped slave arms, and ONSET_WAIT shows it only while the sequencer runs */
+  mz_model_pair_reset(2);
+  seq_short_segments(2);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  mz_model_seq_set(2, 0x02C, 0);
+  for (frames = 0; frames < 3; frames++) seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("no ONSET_WAIT while ENABLE is clear", (mz_model_seq_status(2) >> 4) & 1, 0);
+  mz_model_seq_set(2, 0x02C, 1);
+  check("ONSET_WAIT once the stopped slave runs", (mz_model_seq_status(2) >> 4) & 1, 1);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("onset on the first loud symbol after the restart", next, ST_FAR_TRAIN);
+
+  mz_model_pair_reset(2);
+  seq_short_segments(2);
+  seq_step(2, SLAVE, 0, 0, 0, &events);
+  mz_model_seq_symbol(2, SLAVE, 0, 1, ST_SILENCE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      &next, &events);
+  for (frames = 0; frames < 3; frames++) {
+    mz_model_seq_symbol(2, SLAVE, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                        &next, &events);
+  }
+  check("no ONSET_WAIT in manual SILENCE", (mz_model_seq_status(2) >> 4) & 1, 0);
+  mz_model_seq_symbol(2, SLAVE, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      &next, &events);
+  check("ONSET_WAIT once MANUAL clears", (mz_model_seq_status(2) >> 4) & 1, 1);
+  check("segment 1 once MANUAL clears in SILENCE", mz_model_seq_status(2) & 0xF, 1);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("onset after the manual SILENCE", next, ST_FAR_TRAIN);
+
   /* Growth monitor: zero in the first data frame, then the growth given */
   mz_model_pair_reset(2);
   mz_model_seq_symbol(2, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,

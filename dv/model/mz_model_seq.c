@@ -197,12 +197,32 @@ static int seq_fail(seq_model *s, int cause) {
   return STATE_FAIL;
 }
 
+/*
+ * Count the quiet symbols of SILENCE up to symbol n, whether or not the
+ * sequencer runs. Once the count has reached the figure of the role,
+ * quiet_reached stays set until the pair leaves SILENCE, so it arms the
+ * slave and spares either role the silence timeout.
+ */
+static int seq_quiet(seq_model *s, const seq_config *c, int role, int energy) {
+  uint32_t figure = role == ROLE_MASTER ? 2u * c->quiet : c->quiet;
+  if (energy) {
+    s->quiet_count = 0;
+  } else if (s->quiet_count < SEQ_QUIET_MAX) {
+    s->quiet_count++;
+  }
+  if (s->quiet_count < figure) return 0;
+  s->quiet_reached = 1;
+  return 1;
+}
+
 /* Transition of the running sequencer at the boundary that ends the frame */
 static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
                     int hold_far, int far_ack, int far_marker, int ack_sent,
                     int rx_data, int tx_data, int *events) {
   int last = s->count + 1u >= c->seg_len[s->segment < SEQ_SEGMENTS ? s->segment : 0];
   int far_due = last || s->count == c->guard + (1u << c->ed_shift);
+  int armed;
+  int reached;
   int next;
 
   /* Go back to SILENCE when a far-end check finds the line quiet */
@@ -217,27 +237,21 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
       return STATE_SILENCE;
 
     case STATE_SILENCE:
-      if (s->quiet_reached) {
+      armed = role != ROLE_MASTER && s->quiet_reached;
+      reached = seq_quiet(s, c, role, energy);
+      if (armed) {
         if (!energy) return STATE_SILENCE;
         s->segment = 2;
         return STATE_FAR_TRAIN;
       }
-      if (energy) {
-        s->quiet_count = 0;
-      } else if (s->quiet_count < SEQ_QUIET_MAX) {
-        s->quiet_count++;
+      if (reached && role == ROLE_MASTER) {
+        s->segment = 2;
+        return STATE_ECHO_TRAIN;
       }
+      if (reached) return STATE_SILENCE;
 
-      /* The master waits twice the slave's guard */
-      if (s->quiet_count >= (role == ROLE_MASTER ? 2u * c->quiet : c->quiet)) {
-        if (role == ROLE_MASTER) {
-          s->segment = 2;
-          return STATE_ECHO_TRAIN;
-        }
-        s->quiet_reached = 1;
-        return STATE_SILENCE;
-      }
-      if (s->count + 1u >= c->silence_timeout) return seq_fail(s, 1);
+      /* A figure reached while the sequencer was stopped still spares the timeout */
+      if (!s->quiet_reached && s->count + 1u >= c->silence_timeout) return seq_fail(s, 1);
       return STATE_SILENCE;
 
     case STATE_ECHO_TRAIN:
@@ -358,6 +372,7 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
     next = forced;
   } else if (manual || !c->enable) {
     next = s->state;
+    if (s->state == STATE_SILENCE) seq_quiet(s, c, role, energy);
   } else {
     if (s->segment == 0) s->segment = segment_of(s->state, role);
     next = seq_next(s, c, role, energy, hold_far, far_ack, far_marker,
@@ -412,7 +427,8 @@ int mz_model_seq_status(int pair) {
   if (!s->manual && s->state != STATE_IDLE && s->state != STATE_FAIL) {
     status |= (unsigned)(s->segment ? s->segment : segment_of(s->state, s->role));
   }
-  if (!s->manual && s->state == STATE_SILENCE && s->quiet_reached) {
+  if (!s->manual && c->enable && s->role != ROLE_MASTER && s->state == STATE_SILENCE &&
+      s->quiet_reached) {
     status |= SEQ_ST_ONSET_WAIT;
   }
   if (s->pwr_ed >= c->ed_level) status |= SEQ_ST_ENERGY;
