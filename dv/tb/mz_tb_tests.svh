@@ -22,6 +22,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_pll_ref_failover pll_ref_failover;
   mz_tb_seq_silence seq_silence;
   mz_tb_seq_slave_onset seq_slave_onset;
+  mz_tb_seq_silence_stop seq_silence_stop;
   mz_tb_seq_erle seq_erle;
   mz_tb_seq_fail seq_fail;
   mz_tb_reset_commands reset_commands;
@@ -141,6 +142,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "seq_slave_onset": begin
       seq_slave_onset = new(env);
       return seq_slave_onset;
+    end
+    "seq_silence_stop": begin
+      seq_silence_stop = new(env);
+      return seq_silence_stop;
     end
     "seq_erle": begin
       seq_erle = new(env);

@@ -233,6 +233,510 @@ class mz_tb_seq_slave_onset extends mz_tb_seq_test;
   endtask
 endclass
 
+// Sequencer stopped in SILENCE by ENABLE or by a manual SILENCE: the quiet
+// count goes on, a slave arms, and the count decides again once it runs
+class mz_tb_seq_silence_stop extends mz_tb_seq_test;
+  localparam int STOP_QUIET = 4;
+  localparam logic [31:0] STOP_MON_CTRL = 32'h0000_0204;
+  localparam logic [31:0] STOP_ED_LEVEL = 32'h0000_8000;
+  localparam int STOP_TIMEOUT = 100000;
+  localparam int STOP_GUARD = 1024;
+  localparam int STOP_SEG2 = 16384;
+  localparam int QUIET_FRAMES = 30;
+  // Leave RX_DATA and FFE_ON to the model's check
+  localparam int CHECKED_FIELDS = 'h77F;
+
+  // Prediction for the frame in progress, from the test's own quiet count
+  int pair;
+  bit slave;
+  int timeout;
+  int seg2;
+  int state;
+  int segment;
+  int count;
+  bit count_known;
+  int quiet_count;
+  bit reached;
+  bit armed;
+  int cause;
+  bit enable_now;
+  bit enable_next;
+  bit manual_now;
+  bit manual_next;
+  bit mode_manual;
+  int mode_state;
+  bit commit_now;
+
+  // Writes of the next frame, and what the reads showed
+  logic [15:0] write_addr[$];
+  logic [31:0] write_data[$];
+  int seen_state;
+  longint unsigned seen_since;
+  longint unsigned last_energy;
+  longint unsigned frames_checked;
+  int onset_stopped;
+  int onset_running;
+  int armed_running;
+  bit case_failed;
+  int cases_failed;
+
+  function new(mz_tb_env env);
+    super.new("seq_silence_stop", env);
+    budget = 800 * TB_SLOTS + 300000;
+  endfunction
+
+  function void queue_write(int unsigned offset, logic [31:0] data);
+    write_addr.push_back(pair_addr(pair, offset));
+    write_data.push_back(data);
+    case (offset)
+      REG_SEQ_CTRL: enable_next = data[0];
+      REG_MODE: begin
+        mode_manual = data[0];
+        mode_state  = int'(data[7:4]);
+      end
+      REG_PAIR_CMD: begin
+        commit_now = data[CMD_COMMIT];
+        if (commit_now) manual_next = mode_manual;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task read_now(longint unsigned frame, int slot, int unsigned offset, output logic [31:0] data);
+    bit err;
+    read_in(frame, slot, pair_addr(pair, offset), data, err, "sequencer read");
+    check(!err, $sformatf("pair %0d: read of 0x%03h completed with PSLVERR", pair, offset));
+  endtask
+
+  // One frame: the queued writes and the reads in random slots, then the
+  // check of the reads and the prediction for the boundary that ends it
+  task step(int far_level = -1);
+    longint unsigned frame = env.frame;
+    int accesses[$] = '{-1, -2, -3};
+    int slot = urand_range(2, 8);
+    int at = 0;
+    bit energy;
+    bit run = enable_now && !manual_now;
+    logic [31:0] status;
+    logic [31:0] seq_status;
+    logic [31:0] seq_count;
+    logic [31:0] power;
+    logic [31:0] expected;
+
+    if (case_failed) return;
+    if (far_level >= 0) env.strobes.channel[pair].set_far(far_level);
+
+    // Keep the writes in order among the shuffled reads
+    accesses.shuffle();
+    foreach (write_addr[i]) begin
+      at = urand_range(at, accesses.size());
+      accesses.insert(at, i);
+      at++;
+    end
+    foreach (accesses[i]) begin
+      case (accesses[i])
+        -1: read_now(frame, slot, REG_STATUS, status);
+        -2: read_now(frame, slot, REG_SEQ_COUNT, seq_count);
+        -3: read_now(frame, slot, REG_MON_PWR_ED, power);
+        default:
+        write_in(frame, slot, write_addr[accesses[i]], write_data[accesses[i]], "sequencer write");
+      endcase
+      slot += urand_range(3, 6);
+    end
+    write_addr.delete();
+    write_data.delete();
+
+    // Read SEQ_STATUS after the monitor update, where ENERGY is that of this frame's symbol
+    read_now(frame, urand_range(MON_UPDATE_SLOT + 1, TB_SLOTS - 1), REG_SEQ_STATUS, seq_status);
+    while (env.frame == frame) sync();
+    energy = env.pairs[pair].energy_rec[frame];
+    if (state == ST_SILENCE && energy) last_energy = frame;
+
+    // Check the frame's reads against the prediction
+    expected = 32'(cause) << SEQ_FAIL_CAUSE_LSB;
+    if (!manual_now && !(state inside {ST_IDLE, ST_FAIL})) expected |= 32'(segment);
+    if (slave && state == ST_SILENCE && armed && run) expected[SEQ_ONSET_WAIT] = 1;
+    if (state inside {ST_ECHO_TRAIN, ST_FAR_TRAIN} && count < STOP_GUARD) begin
+      expected[SEQ_GUARD_BIT] = 1;
+    end
+    expected[SEQ_ENERGY] = energy;
+    check(status[3:0] == 4'(state), $sformatf(
+          "pair %0d frame %0d: STATUS.STATE %0d, expected %0d (quiet count %0d, %s)",
+          pair,
+          frame,
+          status[3:0],
+          state,
+          quiet_count,
+          run ? "running" : "stopped"
+          ));
+    check((seq_status & CHECKED_FIELDS) == (expected & CHECKED_FIELDS), $sformatf(
+          "pair %0d frame %0d: SEQ_STATUS 0x%03h, expected 0x%03h under 0x%03h",
+          pair,
+          frame,
+          seq_status & CHECKED_FIELDS,
+          expected & CHECKED_FIELDS,
+          CHECKED_FIELDS
+          ));
+    if (count_known) begin
+      check(seq_count == 32'(count), $sformatf(
+            "pair %0d frame %0d: SEQ_COUNT %0d, expected %0d", pair, frame, seq_count, count));
+    end
+    if (slave && state == ST_SILENCE && armed && run) begin
+      armed_running++;
+      onset_running += int'(seq_status[SEQ_ONSET_WAIT]);
+    end else if (slave && state == ST_SILENCE && armed) begin
+      onset_stopped += int'(!seq_status[SEQ_ONSET_WAIT]);
+    end
+    if (int'(status[3:0]) != seen_state) begin
+      seen_state = int'(status[3:0]);
+      seen_since = frame;
+    end
+    frames_checked++;
+    if (int'(status[3:0]) != state) case_failed = 1;
+
+    predict(energy);
+    if (env.pairs[pair].state_act != state) begin
+      tb_error($sformatf(
+               "testbench: pair %0d model state %0d from frame %0d, the quiet count gives %0d",
+               pair,
+               env.pairs[pair].state_act,
+               frame + 1,
+               state
+               ));
+      case_failed = 1;
+    end
+  endtask
+
+  // Reset the pair after a wrong state, so that the next case starts in step with the model
+  task end_case();
+    if (!case_failed) return;
+    cases_failed++;
+    tb_info($sformatf("pair %0d: case given up, pair reset", pair));
+    write_addr.delete();
+    write_data.delete();
+    enable(pair, 0);
+    pair_cmd(pair, 1 << CMD_RESET);
+    frames(3);
+  endtask
+
+  // Predict the next frame's state from the symbol's energy and the settings in force
+  function void predict(bit energy);
+    bit run = enable_now && !manual_now;
+    bit armed_before = armed;
+    bit hit;
+    int next_state = state;
+    int next_segment = segment;
+    int next_cause = cause;
+
+    case (state)
+      ST_IDLE: begin
+        if (run) begin
+          next_state   = ST_SILENCE;
+          next_segment = 1;
+        end
+      end
+      ST_SILENCE: begin
+        quiet_count = energy ? 0 : quiet_count + 1;
+        hit = quiet_count >= (slave ? STOP_QUIET : 2 * STOP_QUIET);
+        if (run && armed_before) begin
+          if (energy) begin
+            next_state   = ST_FAR_TRAIN;
+            next_segment = 2;
+          end
+        end else if (run && hit && !slave) begin
+          next_state   = ST_ECHO_TRAIN;
+          next_segment = 2;
+        end else if (run && !hit && !reached && count >= timeout - 1) begin
+          next_state   = ST_FAIL;
+          next_segment = 0;
+          next_cause   = 1;
+        end
+        if (hit) reached = 1;
+        if (hit && slave) armed = 1;
+      end
+      ST_ECHO_TRAIN, ST_FAR_TRAIN: begin
+        if (run && count + 1 >= seg2) tb_error("testbench: a case ran to the end of segment 2");
+      end
+      default: ;
+    endcase
+
+    // Let a commit with MANUAL set win over the move
+    if (commit_now && mode_manual) begin
+      next_state   = mode_state;
+      next_segment = segment;
+      next_cause   = cause;
+      count_known  = 0;
+    end
+
+    if (next_state != state) begin
+      count = 0;
+      count_known = 1;
+      quiet_count = 0;
+      reached = 0;
+      armed = 0;
+    end else begin
+      count++;
+    end
+    state = next_state;
+    segment = next_segment;
+    cause = next_cause;
+    enable_now = enable_next;
+    manual_now = manual_next;
+    commit_now = 0;
+  endfunction
+
+  // Apply the settings and ENABLE to an idle pair, up to its first SILENCE frame
+  task begin_case(int p, bit is_slave, int silence_timeout, int segment2);
+    pair = p;
+    slave = is_slave;
+    timeout = silence_timeout;
+    seg2 = segment2;
+    state = ST_IDLE;
+    segment = 0;
+    count = 0;
+    count_known = 0;
+    quiet_count = 0;
+    reached = 0;
+    armed = 0;
+    cause = 0;
+    enable_now = 0;
+    enable_next = 0;
+    manual_now = 0;
+    manual_next = 0;
+    mode_manual = 0;
+    mode_state = ST_IDLE;
+    commit_now = 0;
+    seen_state = ST_IDLE;
+    seen_since = env.frame;
+    last_energy = 0;
+    onset_stopped = 0;
+    onset_running = 0;
+    armed_running = 0;
+    case_failed = 0;
+
+    env.strobes.channel[p].set_far(urand_range(0, 4));
+    write_ok(pair_addr(p, REG_SEQ_QUIET), STOP_QUIET);
+    write_ok(pair_addr(p, REG_MON_CTRL), STOP_MON_CTRL);
+    write_ok(pair_addr(p, REG_SEQ_ED_LEVEL), STOP_ED_LEVEL);
+    write_ok(pair_addr(p, REG_SEQ_SILENCE_TIMEOUT), 32'(timeout));
+    if (seg2 != STOP_SEG2) write_ok(pair_addr(p, REG_SEQ_SEG2), 32'(seg2));
+
+    // Commit in the frame before ENABLE or in the same frame
+    if (urand_range(0, 1)) begin
+      write_ok(pair_addr(p, REG_MODE), 0);
+      commit(p);
+      frames(1);
+    end else begin
+      frames(1);
+      queue_write(REG_MODE, 0);
+      queue_write(REG_PAIR_CMD, 1 << CMD_COMMIT);
+    end
+    queue_write(REG_SEQ_CTRL, 1);
+    step();
+    step();
+    check(case_failed || state == ST_SILENCE && seen_state == ST_IDLE, $sformatf(
+          "testbench: pair %0d not due in SILENCE two frames after ENABLE", p));
+  endtask
+
+  task stop(bit by_mode);
+    if (by_mode) begin
+      queue_write(REG_MODE, {24'h0, 4'(ST_SILENCE), 3'h0, 1'b1});
+      queue_write(REG_PAIR_CMD, 1 << CMD_COMMIT);
+    end else begin
+      queue_write(REG_SEQ_CTRL, 0);
+    end
+  endtask
+
+  // Draw MODE.STATE at random, which has no effect with MANUAL clear
+  task restart(bit by_mode);
+    if (by_mode) begin
+      queue_write(REG_MODE, {24'h0, 4'(urand_range(0, int'(ST_FAIL))), 3'h0, 1'b0});
+      queue_write(REG_PAIR_CMD, 1 << CMD_COMMIT);
+    end else begin
+      queue_write(REG_SEQ_CTRL, 1);
+    end
+  endtask
+
+  // Stop in the first frame of the new state
+  task stop_in_new_state();
+    queue_write(REG_SEQ_CTRL, 0);
+    step();
+  endtask
+
+  // Stop a master in its first SILENCE frame, keep it quiet past 2 x SEQ_QUIET,
+  // send a loud burst, and restart it while MON_PWR_ED is still above the level
+  task master_case(int p, bit by_mode, int silence_timeout, int segment2);
+    int loud = urand_range(10, 30);
+    int delay = urand_range(0, 10);
+    int level = urand_range(8500, 9500);
+    longint unsigned restart_frame;
+    longint unsigned due;
+
+    tb_info($sformatf(
+            "pair %0d: master stopped by %s, %0d loud frames at %0d, restart %0d frames after",
+            p,
+            by_mode ? "a manual SILENCE" : "ENABLE",
+            loud,
+            level,
+            delay
+            ));
+    begin_case(p, 0, silence_timeout, segment2);
+    stop(by_mode);
+    step();
+    repeat (QUIET_FRAMES) step();
+    check(case_failed || reached && state == ST_SILENCE, $sformatf(
+          "testbench: pair %0d quiet count %0d after %0d quiet frames", p, quiet_count, QUIET_FRAMES
+          ));
+    step(level);
+    repeat (loud - 1) step();
+    step(urand_range(0, 4));
+    repeat (delay) step();
+
+    tb_info($sformatf(
+            "pair %0d: restart written in frame %0d%s, SEQ_SILENCE_TIMEOUT %0d",
+            p,
+            env.frame,
+            count_known ? $sformatf(
+                ", SEQ_COUNT %0d", count
+            ) : "",
+            timeout
+            ));
+    restart_frame = env.frame;
+    restart(by_mode);
+    step();
+    if (timeout < STOP_TIMEOUT) begin
+      check(
+          case_failed || count >= timeout - 1, $sformatf(
+          "testbench: pair %0d runs from SEQ_COUNT %0d, not past the timeout %0d", p, count, timeout
+          ));
+    end
+    step();
+    check(
+        case_failed ||
+          env.pairs[p].energy_rec[restart_frame] && env.pairs[p].energy_rec[restart_frame+1],
+        $sformatf("testbench: pair %0d quiet before its restart took effect", p));
+    while (!case_failed && state == ST_SILENCE && env.frame < restart_frame + 60) step();
+    stop_in_new_state();
+    if (case_failed) begin
+      end_case();
+      return;
+    end
+
+    // Expect ECHO_TRAIN after 2 x SEQ_QUIET quiet symbols past the last one with energy
+    due = last_energy + 2 * STOP_QUIET + 1;
+    tb_info($sformatf(
+            "pair %0d: last energy in frame %0d, state %0d read from frame %0d, due %0d",
+            p,
+            last_energy,
+            seen_state,
+            seen_since,
+            due
+            ));
+    check(seen_state == ST_ECHO_TRAIN && seen_since == due && state == ST_ECHO_TRAIN, $sformatf(
+          "pair %0d: state %0d read from frame %0d, expected ECHO_TRAIN from frame %0d",
+          p,
+          seen_state,
+          seen_since,
+          due
+          ));
+    step();
+  endtask
+
+  // Stop a slave in its first SILENCE frame, let it arm while stopped, and
+  // run it on a quiet line until a far end starts
+  task slave_case(int p);
+    int quiet = urand_range(STOP_QUIET + 2, QUIET_FRAMES);
+    int running = urand_range(1, 10);
+    longint unsigned loud_frame;
+
+    tb_info($sformatf(
+            "pair %0d: slave stopped by ENABLE for %0d quiet frames, onset after %0d more frames",
+            p,
+            quiet,
+            running
+            ));
+    begin_case(p, 1, STOP_TIMEOUT, STOP_SEG2);
+    stop(0);
+    step();
+    repeat (quiet) step();
+    check(case_failed || armed, $sformatf(
+          "testbench: pair %0d not armed after %0d quiet frames", p, quiet));
+    restart(0);
+    step();
+    repeat (running) step();
+
+    // Expect FAR_TRAIN from the frame after the first symbol with energy
+    loud_frame = env.frame;
+    tb_info($sformatf("pair %0d: far-end signal from frame %0d", p, loud_frame));
+    step(urand_range(8500, 9500));
+    while (!case_failed && state == ST_SILENCE && env.frame < loud_frame + 10) step();
+    stop_in_new_state();
+    if (case_failed) begin
+      end_case();
+      return;
+    end
+    tb_info($sformatf(
+            "pair %0d: first energy in frame %0d, state %0d read from frame %0d",
+            p,
+            last_energy,
+            seen_state,
+            seen_since
+            ));
+    check(last_energy >= loud_frame && seen_state == ST_FAR_TRAIN && seen_since == last_energy + 1,
+          $sformatf(
+          "pair %0d: state %0d read from frame %0d, expected FAR_TRAIN from frame %0d",
+          p,
+          seen_state,
+          seen_since,
+          last_energy + 1
+          ));
+    check(onset_stopped > 0 && armed_running > running && onset_running == armed_running, $sformatf(
+          "pair %0d: ONSET_WAIT clear in %0d armed stopped frames, set in %0d of %0d running",
+          p,
+          onset_stopped,
+          onset_running,
+          armed_running
+          ));
+    step();
+  endtask
+
+  task body();
+    int order[$] = '{0, 1, 2, 3};
+    longint unsigned reads;
+
+    quiet_start(order);
+    order.shuffle();
+
+    tb_info("case 1: master stopped by ENABLE");
+    master_case(order[0], 0, STOP_TIMEOUT, STOP_SEG2);
+    tb_info("case 2: master stopped by a manual SILENCE");
+    master_case(order[1], 1, STOP_TIMEOUT, STOP_SEG2);
+
+    // Keep SEQ_SEG2 + SEQ_QUIET at 8 or less, so that a timeout of 30 to 40 lies
+    // well above it and above 2 x SEQ_QUIET, and still below SEQ_COUNT at the restart.
+    tb_info("case 4: master restarted past its silence timeout");
+    master_case(order[2], 0, urand_range(30, 40), urand_range(2, 4));
+
+    // Return every pair to IDLE before the chip becomes a slave
+    for (int i = 0; i < 3; i++) pair_cmd(order[i], 1 << CMD_RESET);
+    frames(3);
+    for (int i = 0; i < 3; i++) expect_state(order[i], ST_IDLE, 0, 0);
+    write_ok(REG_CHIP_CTRL, CHIP_CTRL_RESET | 1);
+    frames(1);
+
+    tb_info("case 3: slave stopped by ENABLE");
+    slave_case(order[3]);
+    reads = 0;
+    foreach (order[i]) reads += env.pairs[order[i]].seq_reads_checked;
+    tb_info($sformatf(
+            "%0d frames predicted, %0d sequencer reads checked by the model", frames_checked, reads
+            ));
+    check(cases_failed != 0 || frames_checked > 240 && reads >= 3 * frames_checked, $sformatf(
+          "only %0d frames predicted and %0d sequencer reads checked", frames_checked, reads));
+    check(cases_failed == 0, $sformatf("%0d of 4 cases failed", cases_failed));
+  endtask
+endclass
+
 // ERLE check at the end of the final echo training, pass and fail by SEQ_ERLE_MIN
 class mz_tb_seq_erle extends mz_tb_seq_test;
   function new(mz_tb_env env);
