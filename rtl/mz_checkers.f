@@ -14,6 +14,7 @@ rtl/checkers/mz_apb_checker.sv
 rtl/checkers/mz_ctl_checker.sv
 rtl/checkers/mz_frame_timer_checker.sv
 rtl/checkers/mz_seq_checker.sv
+rtl/checkers/mz_regs_checker.sv
 rtl/checkers/mz_monitor_checker.sv
 rtl/checkers/mz_rx_schedule_checker.sv
 rtl/checkers/mz_tcs_schedule_checker.sv

@@ -24,6 +24,7 @@ bind mz_apb_slave mz_apb_checker u_apb_checker (.*);
 bind mz_pair_regs mz_ctl_checker u_ctl_checker (.*);
 bind mz_frame_timer mz_frame_timer_checker #(.COPIES(COPIES)) u_frame_timer_checker (.*);
 bind mz_seq mz_seq_checker u_seq_checker (.*);
+bind mz_regs mz_regs_checker #(.NUM_PAIRS(NUM_PAIRS)) u_regs_checker (.*);
 bind mz_monitor mz_monitor_checker #(
     .POWERS(POWERS),
     .PWR_ED(PWR_ED)

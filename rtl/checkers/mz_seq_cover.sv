@@ -1,14 +1,21 @@
 // Sequencer cover points, one per pair
 module mz_seq_cover
   import mz_pkg::*;
+  import mz_ctl_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input role_e       role_i,
-    input logic        in_reset_i,
-    input pair_state_e state_i,
-    input logic        move_o,
-    input pair_state_e move_state_o
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input frame_t                    frame_i,
+    input role_e                     role_i,
+    input logic                      enable_i,
+    input logic                      manual_i,
+    input logic                      in_reset_i,
+    input pair_state_e               state_i,
+    input seq_cfg_t                  cfg_i,
+    input logic                      quiet_done_q,
+    input logic        [SEQ_LEN_W:0] quiet_next_q,
+    input logic                      move_o,
+    input pair_state_e               move_state_o
 );
 
   default clocking cb @(posedge clk_i);
@@ -75,6 +82,12 @@ module mz_seq_cover
   cover property (!in_reset_i && state_i == ST_FAIL ##1 in_reset_i);
   c_fail_manual :
   cover property (!in_reset_i && state_i == ST_FAIL ##1 !in_reset_i && state_i != ST_FAIL);
+
+  // A stopped master that keeps its quiet flag over a short quiet count
+  c_master_stopped_quiet_kept :
+  cover property (frame_i.last && !in_reset_i && (!enable_i || manual_i) &&
+                  role_i == ROLE_MASTER && state_i == ST_SILENCE && quiet_done_q &&
+                  quiet_next_q < {cfg_i.quiet, 1'b0});
 
   // Both roles through the sequence
   c_slave_sequence :
