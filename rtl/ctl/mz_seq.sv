@@ -73,6 +73,7 @@ module mz_seq
   logic                              growth_high_q;
   logic                              mse_ok_q;
   segment_e                          segment_q;
+  segment_e                          segment;
   fail_cause_e                       fail_cause_q;
   logic                              guard_q;
   logic                              ffe_on_q;
@@ -161,7 +162,7 @@ module mz_seq
 
   // Pick the length of the training segment
   always_comb begin
-    case (segment_q)
+    case (segment)
       SEG_TRAIN2: seg_len = cfg_i.seg_len[0];
       SEG_TRAIN3: seg_len = cfg_i.seg_len[1];
       SEG_TRAIN4: seg_len = cfg_i.seg_len[2];
@@ -221,14 +222,14 @@ module mz_seq
 
   // Segments in which the far end must be heard
   assign far_segment = (role_i == ROLE_MASTER) ?
-      ((state_i == ST_FAR_TRAIN && segment_q == SEG_TRAIN3) || state_i == ST_DUPLEX_TRAIN) :
-      (state_i == ST_FAR_TRAIN && (segment_q == SEG_TRAIN2 || segment_q == SEG_TRAIN4));
+      ((state_i == ST_FAR_TRAIN && segment == SEG_TRAIN3) || state_i == ST_DUPLEX_TRAIN) :
+      (state_i == ST_FAR_TRAIN && (segment == SEG_TRAIN2 || segment == SEG_TRAIN4));
   assign far_quiet = far_segment & (far_check_q | seg_end_q) & ~energy_q;
 
   always_comb begin
     decide         = 1'b0;
     decide_state   = state_i;
-    decide_segment = segment_q;
+    decide_segment = segment;
     decide_cause   = CAUSE_NONE;
     case (state_i)
       ST_IDLE: begin
@@ -254,13 +255,13 @@ module mz_seq
       ST_ECHO_TRAIN: begin
         if (seg_end_q) begin
           decide = 1'b1;
-          if (segment_q == SEG_TRAIN2) begin
+          if (segment == SEG_TRAIN2) begin
             decide_state   = ST_FAR_TRAIN;
             decide_segment = SEG_TRAIN3;
           end else if (!erle_ok) begin
             decide_state = ST_FAIL;
             decide_cause = CAUSE_ERLE;
-          end else if (segment_q == SEG_TRAIN3) begin
+          end else if (segment == SEG_TRAIN3) begin
             decide_state   = ST_FAR_TRAIN;
             decide_segment = SEG_TRAIN4;
           end else begin
@@ -276,10 +277,10 @@ module mz_seq
           decide_segment = SEG_SILENCE;
         end else if (seg_end_q) begin
           decide = 1'b1;
-          if (segment_q == SEG_TRAIN2) begin
+          if (segment == SEG_TRAIN2) begin
             decide_state   = ST_ECHO_TRAIN;
             decide_segment = SEG_TRAIN3;
-          end else if (segment_q == SEG_TRAIN3) begin
+          end else if (segment == SEG_TRAIN3) begin
             decide_state   = ST_ECHO_TRAIN;
             decide_segment = SEG_TRAIN4;
           end else begin
@@ -392,8 +393,9 @@ module mz_seq
     end
   end
 
-  // Track the segment. A state set by hand takes the later segment of that
-  // state for the role, so that a sequence started from it carries on.
+  // Track the segment. A commit with MANUAL set leaves it unset, and the
+  // state set by hand then takes its later segment for the role of the
+  // frame, which may have changed at the commit.
   function automatic segment_e state_segment(pair_state_e state, role_e role);
     case (state)
       ST_SILENCE:      return SEG_SILENCE;
@@ -414,10 +416,12 @@ module mz_seq
       segment_q <= SEG_NONE;
     end else if (move_o) begin
       segment_q <= decide_segment;
-    end else if (boundary && state_change) begin
-      segment_q <= state_segment(state_d_i, role_i);
+    end else if (boundary && override_i) begin
+      segment_q <= SEG_NONE;
     end
   end
+
+  assign segment = (segment_q == SEG_NONE) ? state_segment(state_i, role_i) : segment_q;
 
   // Keep the failure cause until a pair reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,7 +490,7 @@ module mz_seq
 
   // Show the sequence
   assign in_sequence  = ~manual_i & (state_i != ST_IDLE) & (state_i != ST_FAIL);
-  assign segment_o    = in_sequence ? segment_q : SEG_NONE;
+  assign segment_o    = in_sequence ? segment : SEG_NONE;
   assign onset_wait_o = running & (role_i == ROLE_SLAVE) & (state_i == ST_SILENCE) & quiet_done_q;
   // Show ENERGY in the cycle in which the monitor crosses the level
   assign energy_now   = (mon_i.pwr_ed >= cfg_i.ed_level);
