@@ -299,7 +299,8 @@ The special cases follow the same rule:
 On a slave chip a ``REF_PAIR`` write changes nothing before the next frame
 boundary, where the reference returns or moves to the new pair by the rules
 above. A write that completes in slot 47 is taken at the boundary one frame
-later.
+later. A chip that becomes a slave starts from the ``REF_PAIR`` in force
+after that boundary, a write that completes in slot 47 included.
 
 The outputs and ``CHIP_STATUS`` change in these cycles. A cycle *t* is the
 cycle in which the causing write completes, and the outputs show the new

@@ -103,9 +103,11 @@ with ``SEQ_GUARD`` at 0. ``SEQ_GUARD`` and ``RX_FFE_CTRL.START`` are taken
 as they are in force in the frame before, like every other setting.
 
 If the sequencer starts in a state that was set through ``MODE.MANUAL``, it
-takes the later segment of that state for its role, which is segment 4 for
-the master's ECHO_TRAIN and the slave's FAR_TRAIN, and segment 3 for the
-master's FAR_TRAIN and the slave's ECHO_TRAIN.
+takes the later segment of that state for the role in force when it runs,
+which is segment 4 for the master's ECHO_TRAIN and the slave's FAR_TRAIN,
+and segment 3 for the master's FAR_TRAIN and the slave's ECHO_TRAIN. This
+holds also when ``ROLE`` changed at the commit's boundary and when the
+commit kept the pair's state.
 
 Loops in each state
 -------------------
