@@ -523,6 +523,16 @@ Test                         What it checks                                     
                              its cycle, ``CHIP_STATUS`` in every interval, and the
                              return of ``REF_PAIR`` at the end of its first FAR_TRAIN
                              frame.
+``ref_slave_start``          Master chip with ``REF_AUTO`` clear and every pair in      First reference of a new slave, a
+                             IDLE, changed to a slave by a ``CHIP_CTRL`` write of       slot-47 ``CHIP_CTRL`` write, hold with
+                             ``ROLE`` and a new ``REF_PAIR`` that completes in slot 47, ``REF_AUTO`` clear
+                             by a ``ROLE`` write earlier in the frame and a
+                             ``REF_PAIR`` write alone in slot 47, and by a write in
+                             slot 46, in the seed's order. The earlier ``REF_PAIR`` is
+                             made usable first and the new one some frames later. Every
+                             edge of both outputs at its cycle, ``CHIP_STATUS`` around
+                             the boundary and at the first usable frame, and no move or
+                             return. Then every pair reset and the chip back to master.
 ``seq_regs``                 Reset values, values in and out of range, partial strobes, Registers of the adaptive units, ranges,
                              read-only writes and the staged and active copies of every staging, reset values, pair reset
                              sequencer, receiver and monitor register. The FFE
@@ -550,6 +560,17 @@ Test                         What it checks                                     
                              a far end from its entry to SILENCE, stays in SILENCE, and
                              sets ``ONSET_WAIT`` no sooner than ``SEQ_QUIET`` frames
                              after its last frame with ``ENERGY``.
+``seq_silence_stop``         A master pair stopped in its first SILENCE frame by        Quiet count and arming while the
+                             clearing ``ENABLE``, and another by a commit of manual     sequencer is stopped, master's move on
+                             SILENCE, quiet for 30 frames, then a burst of energy of 10 the count of the boundary,
+                             to 30 frames, and run again while the burst is still seen. ``ONSET_WAIT`` while stopped, timeout
+                             The move to ECHO_TRAIN is due 2 x ``SEQ_QUIET`` quiet      exemption
+                             symbols after the burst. A third master is run again past
+                             its silence timeout and must not fail. A slave stopped the
+                             same way arms while stopped, reads ``ONSET_WAIT`` 0 until
+                             it runs and moves at the first symbol with energy. State,
+                             ``SEQ_STATUS`` and ``SEQ_COUNT`` read in every frame
+                             against the test's own quiet count and the model.
 ``seq_erle``                 Two pairs of a master chip on the short echo loop through  ERLE check, monitors, master segments 1
                              segments 1 to 4 (1,500, 100 and 2,500 symbols), with a     to 5, FAIL cause 2
                              far-end source in the last 20 symbols of segment 3 as
@@ -573,6 +594,16 @@ Test                         What it checks                                     
                              state and cause 40 frames later. Pairs 0 and 2 leave FAIL
                              by a pair reset, which clears the cause, pairs 1 and 3 by
                              a manual state, which keeps it.
+``seq_manual_segment``       Short segments, far end on or off and the ERLE check       Segment of a state set through
+                             passing or failing, drawn from the seed. A manual          ``MODE.MANUAL`` for the role in force,
+                             ECHO_TRAIN committed at the boundary at which a master     after a role change and after a commit
+                             chip becomes a slave, a manual FAR_TRAIN at the boundary   of the present state
+                             at which a slave becomes a master, and a manual ECHO_TRAIN
+                             over a master's own segment 2, each then run by the
+                             sequencer. The state, segment and start of ``SEQ_COUNT``
+                             of every frame are planned from the specification, and
+                             ``STATUS``, ``SEQ_STATUS`` and ``SEQ_COUNT`` are read
+                             every frame.
 ``reset_commands``           Pairs 1 to 3 reset in turn while pair 0 carries DATA. In   Commands to a pair in reset, pending
                              each reset every request of ``PAIR_CMD`` is written alone  requests and a pair reset, the ``RESET``
                              and completes with PSLVERR, ``RESET`` with ``COMMIT`` too, flag
