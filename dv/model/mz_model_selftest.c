@@ -2422,7 +2422,8 @@ static void test_sequencer(void) {
                       &next, &events);
   check("segment 7 once MANUAL clears in DATA", mz_model_seq_status(2) & 0xF, 7);
   frames = seq_run(2, MASTER, ST_DATA, 0, 100, &next, &events);
-  check("loss count starts at the hand-over", frames, 4);
+  check("loss count of manual DATA acts once MANUAL clears", frames, 1);
+  check("loss at the hand-over returns to SILENCE", next, ST_SILENCE);
 
   /* Hand-over in ECHO_TRAIN takes the master's later segment */
   mz_model_pair_reset(3);
@@ -2513,6 +2514,129 @@ static void test_sequencer(void) {
                       &next, &events);
   check("growth holds outside data mode",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
+}
+
+/* One symbol of a pair in DATA or DFE_EXPORT, with the mode of the frame and the next one */
+static int seq_held(int pair, int manual, int manual_next, int forced, int res0,
+                    int *events) {
+  int next;
+  mz_model_seq_symbol(pair, MASTER, manual, manual_next, forced, 0, res0, 0, 0, 0, 0, 1, 0,
+                      0, 0, 0, 1, &next, events);
+  return next;
+}
+
+static int seq_energy(int pair) { return (mz_model_seq_status(pair) >> 5) & 1; }
+
+/* Quiet symbols of a stopped pair, returning the state after the last one */
+static int seq_quiet_stopped(int pair, int manual, int symbols, int *all_events) {
+  int next = ST_IDLE;
+  int events;
+  int i;
+  *all_events = 0;
+  for (i = 0; i < symbols; i++) {
+    next = seq_held(pair, manual, manual, -1, 0, &events);
+    *all_events |= events;
+  }
+  return next;
+}
+
+/* A pair put in DATA through MODE.MANUAL and left there with ENABLE clear, loss count 0 */
+static void seq_stopped_data(int pair) {
+  int events;
+
+  mz_model_pair_reset(pair);
+  seq_short_segments(pair);
+  mz_model_seq_set(pair, 0x02C, 0);
+  seq_held(pair, 0, 1, ST_DATA, 0, &events);
+  seq_held(pair, 1, 0, -1, seq_answer_res(pair), &events);
+  check("last manual DATA symbol has energy", seq_energy(pair), 1);
+}
+
+static void test_sequencer_stopped(void) {
+  int next;
+  int events;
+  int frames;
+
+  group("loss count while ENABLE is clear");
+  mz_model_init(4);
+  seq_stopped_data(1);
+  next = seq_quiet_stopped(1, 0, 10, &events);
+  check("stopped pair stays in DATA past SEQ_LOS_COUNT", next, ST_DATA);
+  check("no loss raised while stopped", events, 0);
+  check("segment 7 while stopped in DATA", mz_model_seq_status(1) & 0xF, 7);
+  mz_model_seq_set(1, 0x02C, 1);
+  next = seq_held(1, 0, 0, -1, 0, &events);
+  check("loss counted while stopped acts at the first boundary", next, ST_SILENCE);
+  check("loss event at that boundary", events, MZ_MODEL_SEQ_SIGNAL_LOST);
+  check("segment 1 after the loss", mz_model_seq_status(1) & 0xF, 1);
+
+  group("loss count restarted while ENABLE is clear");
+  seq_stopped_data(2);
+  seq_quiet_stopped(2, 0, 10, &events);
+  seq_held(2, 0, 0, -1, seq_answer_res(2), &events);
+  check("stopped symbol with energy", seq_energy(2), 1);
+  next = seq_quiet_stopped(2, 0, 1, &events);
+  check("restarted pair stays in DATA", next, ST_DATA);
+  check("restart raises nothing", events, 0);
+  mz_model_seq_set(2, 0x02C, 1);
+  frames = seq_run(2, MASTER, ST_DATA, 0, 100, &next, &events);
+  check("restarted count reaches SEQ_LOS_COUNT after 3 running symbols", frames, 3);
+  check("restarted count then returns to SILENCE", next, ST_SILENCE);
+  check("loss event once the count reaches SEQ_LOS_COUNT", events, MZ_MODEL_SEQ_SIGNAL_LOST);
+
+  group("loss count includes the first running symbol");
+  seq_stopped_data(3);
+  seq_quiet_stopped(3, 0, 10, &events);
+  mz_model_seq_set(3, 0x02C, 1);
+  next = seq_held(3, 0, 0, -1, seq_answer_res(3), &events);
+  check("first running symbol has energy", seq_energy(3), 1);
+  check("energy in the first running symbol keeps DATA", next, ST_DATA);
+  frames = seq_run(3, MASTER, ST_DATA, 0, 100, &next, &events);
+  check("then SEQ_LOS_COUNT quiet symbols", frames, 4);
+  check("then SILENCE", next, ST_SILENCE);
+
+  group("loss count restarted in manual DATA");
+  mz_model_pair_reset(0);
+  seq_short_segments(0);
+  seq_held(0, 0, 1, ST_DATA, 0, &events);
+  next = seq_quiet_stopped(0, 1, 10, &events);
+  check("manual DATA past SEQ_LOS_COUNT", next, ST_DATA);
+  check("no loss raised in manual DATA", events, 0);
+  seq_held(0, 1, 0, -1, seq_answer_res(0), &events);
+  check("last manual symbol has energy", seq_energy(0), 1);
+  frames = seq_run(0, MASTER, ST_DATA, 0, 100, &next, &events);
+  check("count from the last manual symbol with energy", frames, 4);
+  check("manual DATA handed over then returns to SILENCE", next, ST_SILENCE);
+
+  group("export count while ENABLE is clear");
+  mz_model_pair_reset(1);
+  seq_short_segments(1);
+  mz_model_seq_set(1, 0x1D8, 7);
+  mz_model_seq_set(1, 0x02C, 0);
+  seq_held(1, 0, 1, ST_DFE_EXPORT, 0, &events);
+  seq_held(1, 1, 0, -1, 0, &events);
+  next = seq_quiet_stopped(1, 0, 2, &events);
+  check("stopped DFE_EXPORT holds", next, ST_DFE_EXPORT);
+  check("segment 6 while stopped in DFE_EXPORT", mz_model_seq_status(1) & 0xF, 6);
+  mz_model_seq_set(1, 0x02C, 1);
+  frames = seq_run(1, MASTER, ST_DFE_EXPORT, 0, 100, &next, &events);
+  check("export timeout counts the stopped frames", frames, 4);
+  check("export timeout after the restart fails", next, ST_FAIL);
+  check("cause 4 after the restart", (mz_model_seq_status(1) >> 8) & 7, 4);
+
+  mz_model_pair_reset(1);
+  seq_short_segments(1);
+  mz_model_seq_set(1, 0x1D8, 7);
+  mz_model_seq_set(1, 0x02C, 0);
+  seq_held(1, 0, 1, ST_DFE_EXPORT, 0, &events);
+  seq_held(1, 1, 0, -1, 0, &events);
+  next = seq_quiet_stopped(1, 0, 20, &events);
+  check("stopped DFE_EXPORT holds past SEQ_EXPORT_TIMEOUT", next, ST_DFE_EXPORT);
+  check("no failure while stopped", events, 0);
+  mz_model_seq_set(1, 0x02C, 1);
+  next = seq_held(1, 0, 0, -1, 0, &events);
+  check("timeout passed while stopped fails at the first boundary", next, ST_FAIL);
+  check("FAIL event at that boundary", events, MZ_MODEL_SEQ_FAIL);
 }
 
 /* Receiver equalizer, timing loop and decision unit */
@@ -3403,6 +3527,7 @@ int main(void) {
   test_acs_rules();
   test_decoder();
   test_sequencer();
+  test_sequencer_stopped();
   refused = mz_model_error_count();
   test_rx_slicers();
   test_rx_timing();

@@ -8,6 +8,7 @@
 
 #define SEQ_COUNT_MAX ((1u << 20) - 1u)
 #define SEQ_QUIET_MAX ((1u << 21) - 1u)
+#define SEQ_LOSS_MAX 0xFFFFu
 #define SEQ_SEGMENTS 7
 #define MON_GROWTH_MAX ((1u << 24) - 1u)
 #define MON_V_SHIFT 6
@@ -215,6 +216,19 @@ static int seq_quiet(seq_model *s, const seq_config *c, int role, int energy) {
   return 1;
 }
 
+/*
+ * Count the lost symbols of DATA up to symbol n, whether or not the
+ * sequencer runs, so that a count that passed SEQ_LOS_COUNT while stopped
+ * acts at the first boundary after it runs again.
+ */
+static void seq_loss(seq_model *s, const seq_config *c, int energy) {
+  if (energy && s->pm_growth <= c->los_metric) {
+    s->loss_count = 0;
+  } else if (s->loss_count < SEQ_LOSS_MAX) {
+    s->loss_count++;
+  }
+}
+
 /* Transition of the running sequencer at the boundary that ends the frame */
 static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
                     int hold_far, int far_ack, int far_marker, int ack_sent,
@@ -305,11 +319,6 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
       return next;
 
     case STATE_DATA:
-      if (!energy || s->pm_growth > c->los_metric) {
-        s->loss_count++;
-      } else {
-        s->loss_count = 0;
-      }
       if (s->loss_count >= c->los_count) {
         *events |= MZ_MODEL_SEQ_SIGNAL_LOST;
         s->segment = 1;
@@ -368,6 +377,7 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
   energy = s->pwr_ed >= c->ed_level;
 
   /* Decide the state of frame n + 1 */
+  if (s->state == STATE_DATA) seq_loss(s, c, energy);
   if (forced >= 0) {
     next = forced;
   } else if (manual || !c->enable) {
