@@ -233,8 +233,9 @@ class mz_tb_seq_slave_onset extends mz_tb_seq_test;
   endtask
 endclass
 
-// Sequencer stopped in SILENCE by ENABLE or by a manual SILENCE: the quiet
-// count goes on, a slave arms, and the count decides again once it runs
+// Sequencer stopped in SILENCE by ENABLE or by a manual SILENCE, or in DATA
+// by ENABLE: the quiet and loss counts go on, a slave arms, and the counts
+// decide again once it runs
 class mz_tb_seq_silence_stop extends mz_tb_seq_test;
   localparam int STOP_QUIET = 4;
   localparam logic [31:0] STOP_MON_CTRL = 32'h0000_0204;
@@ -243,6 +244,8 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
   localparam int STOP_GUARD = 1024;
   localparam int STOP_SEG2 = 16384;
   localparam int QUIET_FRAMES = 30;
+  localparam logic [31:0] DATA_LOS_METRIC = 32'h00FF_FFFF;
+  localparam int DATA_FRAMES_MAX = 200;
   // Leave RX_DATA and FFE_ON to the model's check
   localparam int CHECKED_FIELDS = 'h77F;
 
@@ -266,6 +269,10 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
   bit mode_manual;
   int mode_state;
   bit commit_now;
+  int los_count;
+  int loss_count;
+  bit lost;
+  bit watch_loss;
 
   // Writes of the next frame, and what the reads showed
   logic [15:0] write_addr[$];
@@ -273,6 +280,7 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
   int seen_state;
   longint unsigned seen_since;
   longint unsigned last_energy;
+  longint unsigned data_energy;
   longint unsigned frames_checked;
   int onset_stopped;
   int onset_running;
@@ -282,7 +290,7 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
 
   function new(mz_tb_env env);
     super.new("seq_silence_stop", env);
-    budget = 800 * TB_SLOTS + 300000;
+    budget = 1200 * TB_SLOTS + 300000;
   endfunction
 
   function void queue_write(int unsigned offset, logic [31:0] data);
@@ -321,12 +329,15 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     logic [31:0] seq_status;
     logic [31:0] seq_count;
     logic [31:0] power;
+    logic [31:0] irq_status;
     logic [31:0] expected;
+    logic irq_line;
 
     if (case_failed) return;
     if (far_level >= 0) env.strobes.channel[pair].set_far(far_level);
 
     // Keep the writes in order among the shuffled reads
+    if (watch_loss) accesses.push_back(-4);
     accesses.shuffle();
     foreach (write_addr[i]) begin
       at = urand_range(at, accesses.size());
@@ -338,6 +349,7 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
         -1: read_now(frame, slot, REG_STATUS, status);
         -2: read_now(frame, slot, REG_SEQ_COUNT, seq_count);
         -3: read_now(frame, slot, REG_MON_PWR_ED, power);
+        -4: read_now(frame, slot, REG_IRQ_STATUS, irq_status);
         default:
         write_in(frame, slot, write_addr[accesses[i]], write_data[accesses[i]], "sequencer write");
       endcase
@@ -348,9 +360,11 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
 
     // Read SEQ_STATUS after the monitor update, where ENERGY is that of this frame's symbol
     read_now(frame, urand_range(MON_UPDATE_SLOT + 1, TB_SLOTS - 1), REG_SEQ_STATUS, seq_status);
+    irq_line = vif.irq_o;
     while (env.frame == frame) sync();
     energy = env.pairs[pair].energy_rec[frame];
     if (state == ST_SILENCE && energy) last_energy = frame;
+    if (state == ST_DATA && energy) data_energy = frame;
 
     // Check the frame's reads against the prediction
     expected = 32'(cause) << SEQ_FAIL_CAUSE_LSB;
@@ -361,12 +375,13 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     end
     expected[SEQ_ENERGY] = energy;
     check(status[3:0] == 4'(state), $sformatf(
-          "pair %0d frame %0d: STATUS.STATE %0d, expected %0d (quiet count %0d, %s)",
+          "pair %0d frame %0d: STATUS.STATE %0d, expected %0d (quiet count %0d, loss count %0d, %s)",
           pair,
           frame,
           status[3:0],
           state,
           quiet_count,
+          loss_count,
           run ? "running" : "stopped"
           ));
     check((seq_status & CHECKED_FIELDS) == (expected & CHECKED_FIELDS), $sformatf(
@@ -380,6 +395,17 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     if (count_known) begin
       check(seq_count == 32'(count), $sformatf(
             "pair %0d frame %0d: SEQ_COUNT %0d, expected %0d", pair, frame, seq_count, count));
+    end
+    if (watch_loss) begin
+      check(irq_status[IRQ_SIGNAL_LOST] == lost && irq_line === lost, $sformatf(
+            "pair %0d frame %0d: IRQ_STATUS.SIGNAL_LOST %b and irq_o %b, expected %b (loss count %0d)",
+            pair,
+            frame,
+            irq_status[IRQ_SIGNAL_LOST],
+            irq_line,
+            lost,
+            loss_count
+            ));
     end
     if (slave && state == ST_SILENCE && armed && run) begin
       armed_running++;
@@ -397,7 +423,7 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     predict(energy);
     if (env.pairs[pair].state_act != state) begin
       tb_error($sformatf(
-               "testbench: pair %0d model state %0d from frame %0d, the quiet count gives %0d",
+               "testbench: pair %0d model state %0d from frame %0d, the test's counts give %0d",
                pair,
                env.pairs[pair].state_act,
                frame + 1,
@@ -414,6 +440,8 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     tb_info($sformatf("pair %0d: case given up, pair reset", pair));
     write_addr.delete();
     write_data.delete();
+    if (watch_loss) write_ok(pair_addr(pair, REG_IRQ_ENABLE), 0);
+    watch_loss = 0;
     enable(pair, 0);
     pair_cmd(pair, 1 << CMD_RESET);
     frames(3);
@@ -457,13 +485,23 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
       ST_ECHO_TRAIN, ST_FAR_TRAIN: begin
         if (run && count + 1 >= seg2) tb_error("testbench: a case ran to the end of segment 2");
       end
+
+      // SEQ_LOS_METRIC at its top leaves the power alone to count a symbol as lost
+      ST_DATA: begin
+        loss_count = energy ? 0 : loss_count + 1;
+        if (run && loss_count >= los_count) begin
+          next_state   = ST_SILENCE;
+          next_segment = 1;
+          lost         = 1;
+        end
+      end
       default: ;
     endcase
 
-    // Let a commit with MANUAL set win over the move
+    // Let a commit with MANUAL set win over the move. DATA goes on in segment 7.
     if (commit_now && mode_manual) begin
       next_state   = mode_state;
-      next_segment = segment;
+      next_segment = mode_state == ST_DATA ? 7 : segment;
       next_cause   = cause;
       count_known  = 0;
     end
@@ -472,6 +510,7 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
       count = 0;
       count_known = 1;
       quiet_count = 0;
+      loss_count = 0;
       reached = 0;
       armed = 0;
     end else begin
@@ -485,8 +524,8 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     commit_now = 0;
   endfunction
 
-  // Apply the settings and ENABLE to an idle pair, up to its first SILENCE frame
-  task begin_case(int p, bit is_slave, int silence_timeout, int segment2);
+  // Prediction of an idle pair that has just been reset
+  function void clear_prediction(int p, bit is_slave, int silence_timeout, int segment2);
     pair = p;
     slave = is_slave;
     timeout = silence_timeout;
@@ -506,6 +545,11 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     mode_manual = 0;
     mode_state = ST_IDLE;
     commit_now = 0;
+    los_count = 0;
+    loss_count = 0;
+    lost = 0;
+    watch_loss = 0;
+    data_energy = 0;
     seen_state = ST_IDLE;
     seen_since = env.frame;
     last_energy = 0;
@@ -513,7 +557,11 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     onset_running = 0;
     armed_running = 0;
     case_failed = 0;
+  endfunction
 
+  // Apply the settings and ENABLE to an idle pair, up to its first SILENCE frame
+  task begin_case(int p, bit is_slave, int silence_timeout, int segment2);
+    clear_prediction(p, is_slave, silence_timeout, segment2);
     env.strobes.channel[p].set_far(urand_range(0, 4));
     write_ok(pair_addr(p, REG_SEQ_QUIET), STOP_QUIET);
     write_ok(pair_addr(p, REG_MON_CTRL), STOP_MON_CTRL);
@@ -700,6 +748,129 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     step();
   endtask
 
+  // Put an idle master in DATA through MODE.MANUAL with the far end heard,
+  // then hand it over with ENABLE clear and silence the far end
+  task begin_data_case(int p, int los, int level);
+    int manual_frames = urand_range(6, 12);
+    clear_prediction(p, 0, STOP_TIMEOUT, STOP_SEG2);
+    los_count  = los;
+    watch_loss = 1;
+    env.strobes.channel[p].set_far(level);
+    write_ok(pair_addr(p, REG_SEQ_QUIET), STOP_QUIET);
+    write_ok(pair_addr(p, REG_MON_CTRL), STOP_MON_CTRL);
+    write_ok(pair_addr(p, REG_SEQ_ED_LEVEL), STOP_ED_LEVEL);
+    write_ok(pair_addr(p, REG_SEQ_SILENCE_TIMEOUT), 32'(timeout));
+    write_ok(pair_addr(p, REG_SEQ_LOS_COUNT), 32'(los));
+    write_ok(pair_addr(p, REG_SEQ_LOS_METRIC), DATA_LOS_METRIC);
+    set_rate(p, urand_range(3, 6), urand_range(3, 6));
+    write_ok(pair_addr(p, REG_IRQ_ENABLE), 1 << IRQ_SIGNAL_LOST);
+    frames(1);
+
+    // Enter DATA by hand, then clear MANUAL in a frame whose symbol has energy
+    queue_write(REG_MODE, {24'h0, 4'(ST_DATA), 3'h0, 1'b1});
+    queue_write(REG_PAIR_CMD, 1 << CMD_COMMIT);
+    step();
+    repeat (manual_frames) step();
+    queue_write(REG_MODE, {24'h0, 4'(urand_range(0, int'(ST_FAIL))), 3'h0, 1'b0});
+    queue_write(REG_PAIR_CMD, 1 << CMD_COMMIT);
+    step();
+    check(case_failed || state == ST_DATA && !manual_now && loss_count == 0, $sformatf(
+          "testbench: pair %0d in state %0d with loss count %0d at the hand-over",
+          p,
+          state,
+          loss_count
+          ));
+    step(urand_range(0, 4));
+  endtask
+
+  // Stop a master in DATA with ENABLE clear while every symbol counts as
+  // lost, for more than SEQ_LOS_COUNT frames. With restart_count set, a
+  // burst of energy restarts the loss count shortly before ENABLE is set.
+  task data_case(int p, bit restart_count);
+    int los = urand_range(12, 20);
+    int extra = urand_range(2, 8);
+    int level = urand_range(2500, 3500);
+    int burst = urand_range(2, 4);
+    int partial = urand_range(1, los / 2);
+    longint unsigned burst_frame;
+    longint unsigned enable_frame;
+    longint unsigned limit;
+    longint unsigned due;
+
+    tb_info($sformatf(
+            "pair %0d: DATA stopped by ENABLE, SEQ_LOS_COUNT %0d, %0d lost frames past it%s",
+            p,
+            los,
+            extra,
+            restart_count ? $sformatf(
+                ", then %0d loud frames and ENABLE after %0d lost frames", burst, partial
+            ) : ""
+            ));
+    begin_data_case(p, los, level);
+    limit = env.frame + DATA_FRAMES_MAX;
+    while (!case_failed && loss_count < los + extra && env.frame < limit) step();
+    check(case_failed || state == ST_DATA && loss_count >= los + extra, $sformatf(
+          "testbench: pair %0d loss count %0d after %0d stopped frames",
+          p,
+          loss_count,
+          DATA_FRAMES_MAX
+          ));
+
+    // Restart the loss count with a burst from the far end, and let it count
+    // again while stopped once the energy has decayed
+    burst_frame = env.frame;
+    if (restart_count) begin
+      step(level);
+      repeat (burst - 1) step();
+      step(urand_range(0, 4));
+      while (!case_failed && (data_energy < burst_frame || loss_count < partial) &&
+             env.frame < limit) begin
+        step();
+      end
+    end
+
+    enable_frame = env.frame;
+    queue_write(REG_SEQ_CTRL, 1);
+    step();
+    if (restart_count) begin
+      check(case_failed || loss_count + 1 < los && data_energy >= burst_frame, $sformatf(
+            "testbench: pair %0d loss count %0d before ENABLE takes effect, last energy in frame %0d",
+            p,
+            loss_count,
+            data_energy
+            ));
+    end
+    while (!case_failed && state == ST_DATA && env.frame < limit + los) step();
+    stop_in_new_state();
+    if (case_failed) begin
+      end_case();
+      return;
+    end
+
+    // Expect SILENCE from the frame after the first boundary with the count at SEQ_LOS_COUNT
+    due = restart_count ? data_energy + los + 1 : enable_frame + 2;
+    tb_info($sformatf(
+            "pair %0d: ENABLE written in frame %0d, last energy in frame %0d, state %0d read from frame %0d, due %0d",
+            p,
+            enable_frame,
+            data_energy,
+            seen_state,
+            seen_since,
+            due
+            ));
+    check(seen_state == ST_SILENCE && seen_since == due && state == ST_SILENCE, $sformatf(
+          "pair %0d: state %0d read from frame %0d, expected SILENCE from frame %0d",
+          p,
+          seen_state,
+          seen_since,
+          due
+          ));
+    step();
+    read_expect(pair_addr(p, REG_CNT_SIGNAL_LOST), 1);
+    write_ok(pair_addr(p, REG_IRQ_ENABLE), 0);
+    watch_loss = 0;
+  endtask
+
   task body();
     int order[$] = '{0, 1, 2, 3};
     longint unsigned reads;
@@ -717,10 +888,18 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
     tb_info("case 4: master restarted past its silence timeout");
     master_case(order[2], 0, urand_range(30, 40), urand_range(2, 4));
 
-    // Return every pair to IDLE before the chip becomes a slave
+    // Return every pair to IDLE before the DATA cases and before the chip becomes a slave
     for (int i = 0; i < 3; i++) pair_cmd(order[i], 1 << CMD_RESET);
     frames(3);
     for (int i = 0; i < 3; i++) expect_state(order[i], ST_IDLE, 0, 0);
+
+    tb_info("case 5: loss count passes SEQ_LOS_COUNT in DATA stopped by ENABLE");
+    data_case(order[0], 0);
+    tb_info("case 6: loss count restarted in DATA stopped by ENABLE");
+    data_case(order[1], 1);
+    for (int i = 0; i < 2; i++) pair_cmd(order[i], 1 << CMD_RESET);
+    frames(3);
+    for (int i = 0; i < 2; i++) expect_state(order[i], ST_IDLE, 0, 0);
     write_ok(REG_CHIP_CTRL, CHIP_CTRL_RESET | 1);
     frames(1);
 
@@ -733,7 +912,7 @@ class mz_tb_seq_silence_stop extends mz_tb_seq_test;
             ));
     check(cases_failed != 0 || frames_checked > 240 && reads >= 3 * frames_checked, $sformatf(
           "only %0d frames predicted and %0d sequencer reads checked", frames_checked, reads));
-    check(cases_failed == 0, $sformatf("%0d of 4 cases failed", cases_failed));
+    check(cases_failed == 0, $sformatf("%0d of 6 cases failed", cases_failed));
   endtask
 endclass
 
