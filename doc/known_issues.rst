@@ -658,7 +658,8 @@ Top-level testbench
   as the interface specification states, so a test that reaches this case
   fails on ``pll_ref_pair_o`` and ``pll_ref_hold_o``. The model also does
   not follow a change of ``REF_PAIR`` on a slave chip and reports one as a
-  testbench error, so the tests avoid it.
+  testbench error, so the tests avoid it. The bound checker of the global
+  registers asserts the specification's rule for it, but no test drives it.
 - The reference of ``pll_phase_o`` cannot give Theta(n) in slot 45 of a
   frame whose ``PAIR_CMD.RESET`` completes in slot 44, because the model's
   call of that frame is not made. ``rx_payload_reset`` therefore keeps the
@@ -719,6 +720,21 @@ Design
   the layout must run at reduced ``LANES``. The carry-save rows account for
   about 24,000 of them. The feedback equalizer is about 20,000 cells per
   pair, and the decoder keeps its 49-symbol store in flops.
+- A pair in DFE_EXPORT whose export condition (``HOLD_FAR``, ``FAR_ACK``
+  or ``FAR_MARKER``, and ``ACK_SENT``) is first met in the frame whose
+  export count is ``SEQ_EXPORT_TIMEOUT`` - 1 moves to SWITCHOVER, loads the
+  precoder's active bank and raises ``IRQ_STATUS.STATE_CHANGE``, and fails
+  with cause 4 one boundary later. The startup specification has it fail
+  at that boundary, and the model does. No test reaches this frame.
+- A SWITCHOVER set through ``MODE.MANUAL`` from a state other than
+  DFE_EXPORT goes on from the export count of the pair's last export, so
+  its export timeout can come early. The startup specification defines the
+  count only from the entry to DFE_EXPORT. The model starts it at 0, and no
+  test makes such a commit.
+- A slave that arms while the sequencer is stopped and hears its first
+  symbol with energy before the sequencer runs stays armed, and moves at
+  the first boundary with energy once it runs. The startup specification
+  does not say whether a symbol with energy in a stop counts as the onset.
 - The 55 dB ERLE target is met with about 1.7 dB of margin
   (``ec_erle_medium``, pair 2, 56.71 dB, ``make test``), 1.0 to 2.9 dB below
   the generator's least-squares bound.
@@ -842,3 +858,15 @@ Readings of the specification taken by the model
 - The export bank load at the boundary into DFE_EXPORT takes the feedback
   taps before the update with the last DUPLEX_TRAIN error.
 - The floating-point model leaves out snapshots.
+- A commit with ``MODE.MANUAL`` set that keeps the pair's state restarts
+  neither ``SEQ_COUNT`` nor the quiet count. ``seq_manual_segment`` checks
+  ``SEQ_COUNT`` on this reading, and ``seq_silence_stop`` stops checking
+  ``SEQ_COUNT`` after a commit of manual SILENCE in SILENCE.
+- The loss count goes on in DATA while ``MODE.MANUAL`` is set, as it does
+  with ``ENABLE`` clear, and only the move out of DATA waits for the
+  sequencer to run. The startup specification says that manual mode stops
+  loss detection without saying whether the count stops. No top-level test
+  tells the two readings apart.
+- A state set by hand shows its later segment in ``SEQ_STATUS.SEGMENT``
+  once ``MANUAL`` is clear, also while ``ENABLE`` is still clear. No test
+  reads it there.

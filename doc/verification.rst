@@ -560,17 +560,21 @@ Test                         What it checks                                     
                              a far end from its entry to SILENCE, stays in SILENCE, and
                              sets ``ONSET_WAIT`` no sooner than ``SEQ_QUIET`` frames
                              after its last frame with ``ENERGY``.
-``seq_silence_stop``         A master pair stopped in its first SILENCE frame by        Quiet count and arming while the
-                             clearing ``ENABLE``, and another by a commit of manual     sequencer is stopped, master's move on
-                             SILENCE, quiet for 30 frames, then a burst of energy of 10 the count of the boundary,
+``seq_silence_stop``         A master pair stopped in its first SILENCE frame by        Quiet and loss counts and arming while
+                             clearing ``ENABLE``, and another by a commit of manual     the sequencer is stopped, master's move
+                             SILENCE, quiet for 30 frames, then a burst of energy of 10 on the count of the boundary,
                              to 30 frames, and run again while the burst is still seen. ``ONSET_WAIT`` while stopped, timeout
-                             The move to ECHO_TRAIN is due 2 x ``SEQ_QUIET`` quiet      exemption
-                             symbols after the burst. A third master is run again past
+                             The move to ECHO_TRAIN is due 2 x ``SEQ_QUIET`` quiet      exemption, ``IRQ_STATUS.SIGNAL_LOST``
+                             symbols after the burst. A third master is run again past  and ``CNT_SIGNAL_LOST``
                              its silence timeout and must not fail. A slave stopped the
                              same way arms while stopped, reads ``ONSET_WAIT`` 0 until
-                             it runs and moves at the first symbol with energy. State,
-                             ``SEQ_STATUS`` and ``SEQ_COUNT`` read in every frame
-                             against the test's own quiet count and the model.
+                             it runs and moves at the first symbol with energy. A pair
+                             in DATA set by hand counts lost symbols past
+                             ``SEQ_LOS_COUNT`` with ``ENABLE`` clear and leaves DATA at
+                             the first boundary at which ``ENABLE`` is in force, and in
+                             the control a burst while stopped restarts the count.
+                             State, ``SEQ_STATUS`` and ``SEQ_COUNT`` read in every
+                             frame against the test's own counts and the model.
 ``seq_erle``                 Two pairs of a master chip on the short echo loop through  ERLE check, monitors, master segments 1
                              segments 1 to 4 (1,500, 100 and 2,500 symbols), with a     to 5, FAIL cause 2
                              far-end source in the last 20 symbols of segment 3 as
