@@ -114,38 +114,43 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -0.76 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,179,394 cells).
-                                estimate (-0.74 ns on the The netlist timing, with wires by
-                                previous revision)        area and fan-out, gives -2.72 ns.
-                                                          Its worst paths, about 12.6 ns and
-                                                          35 or 36 levels, are the
-                                                          transmitter's DATA symbol index, a
-                                                          32-bit increment in one cycle.
-                                                          Next are the pair's event counters
-                                                          in the control unit, whose
-                                                          increment starts at the pair's
-                                                          reset flag (34 levels), and the
-                                                          receive front end's DC difference
-                                                          (43 levels). Of the worst path,
-                                                          5.84 ns are cell delay and 6.74 ns
-                                                          the wire-load estimate. Without
-                                                          wire loads every path meets the
-                                                          clock by 2.13 ns or more. The
-                                                          timing loop now copies its gains
-                                                          in slot 42 and
-                                                          forms Theta for each outcome of the
-                                                          integrator's saturation beside it,
-                                                          the reciprocal and the power update
+96 MHz at the slow corner,      -0.86 ns worst setup      Measured by ``make synth`` on the
+full design                     slack by the synthesis    present design (1,178,781 cells).
+                                estimate (-0.76 ns on the The netlist timing, with wires by
+                                previous revision)        area and fan-out, gives -2.47 ns.
+                                                          Its worst paths, about 12.3 ns and
+                                                          33 levels, are the transmitter's
+                                                          DATA symbol index, a 32-bit
+                                                          increment in one cycle. Next is the
+                                                          precoder's accumulation from its
+                                                          first multiply stage (-2.03 ns, 50
+                                                          levels). Of the worst path, 5.68 ns
+                                                          are cell delay and 6.65 ns the
+                                                          wire-load estimate. Without wire
+                                                          loads every path meets the clock by
+                                                          2.02 ns or more. A run on the
+                                                          design before the mend of the
+                                                          manual segment, which changes only
+                                                          the control unit, gave -1.10 ns and
+                                                          put the receive front end's DC
+                                                          difference first (-2.40 ns, 42
+                                                          levels), so the figures and the
+                                                          order of the paths move between
+                                                          runs of nearly the same design. The
+                                                          timing loop now copies its gains in
+                                                          slot 42 and forms Theta for each
+                                                          outcome of the integrator's
+                                                          saturation beside it, the
+                                                          reciprocal and the power update
                                                           copy the error source (and the leak
                                                           shift) a slot ahead, the detector
                                                           clears m(n) after the products when
                                                           no decision came, and the DC
                                                           difference takes the FIFO's sample
-                                                          ungated. Earlier rounds
-                                                          split the feedback equalizer's sum
-                                                          into carry-save form, picked the
-                                                          high half of the echo lane and the
+                                                          ungated. Earlier rounds split the
+                                                          feedback equalizer's sum into
+                                                          carry-save form, picked the high
+                                                          half of the echo lane and the
                                                           equalizer's pair accumulators by
                                                           the carry of the low half, split
                                                           the product additions between the
@@ -159,9 +164,7 @@ full design                     slack by the synthesis    present design (1,179,
                                                           equalizer's step shift one-hot, the
                                                           reciprocal's corrections without a
                                                           borrow chain and the DC shift next
-                                                          to its shifter. Figures move by up
-                                                          to 0.9 ns between runs of nearly
-                                                          the same design. The same design
+                                                          to its shifter. The same design
                                                           without the copies in the power
                                                           update gave -0.38 ns.
 Data-mode acceptance            Short loop, 3 bits: met   Slicer MSE within 0.5 dB of the
@@ -742,11 +745,9 @@ Design
 Synthesis and layout
 
 - The worst paths of ``make synth`` are the transmitter's DATA symbol
-  index (-2.72 ns in the netlist timing, 36 levels), a 32-bit increment in
-  one cycle, then the pair's event counters in the control unit, which
-  increment in one cycle from the pair's reset flag (-2.37 ns, 34 levels),
-  and the receive front end's DC difference (-2.34 ns, 43 levels).
-  Thousands of endpoints are still negative.
+  index (-2.47 ns in the netlist timing, 33 levels), a 32-bit increment in
+  one cycle, then the precoder's accumulation from its first multiply stage
+  (-2.03 ns, 50 levels). Thousands of endpoints are still negative.
 - Synthesis builds an adder as a carry chain whenever its own estimate
   calls the clock met, and none of its options selects the adder form. The
   synthesis script lengthens register-to-register paths by 15 % in the
@@ -769,9 +770,8 @@ Synthesis and layout
   blocks), and the netlist it builds with the units' ports kept misses the
   clock in synthesis and relaxes it, so it checks the function only. By
   default it runs two tests (``tx_underrun``, ``ec_counters``) once each,
-  without the random-start pass. Thirteen more tests passed once on such a
-  netlist by hand. It was last run on an earlier revision, not on the
-  present design.
+  without the random-start pass. Thirteen more tests passed once by hand
+  on such a netlist of an earlier revision.
 - The gate-level top (``dv/gls/mz_gls_dut.svh``) repeats the port list of
   ``mz_top`` and names the observation points of four pairs one by one, so
   a new port or observation point must be added there too.
