@@ -2552,6 +2552,18 @@ static void seq_stopped_data(int pair) {
   check("last manual DATA symbol has energy", seq_energy(pair), 1);
 }
 
+/* A pair put in DFE_EXPORT through MODE.MANUAL and left there with ENABLE clear */
+static void seq_stopped_export(int pair) {
+  int events;
+
+  mz_model_pair_reset(pair);
+  seq_short_segments(pair);
+  mz_model_seq_set(pair, 0x1D8, 7);
+  mz_model_seq_set(pair, 0x02C, 0);
+  seq_held(pair, 0, 1, ST_DFE_EXPORT, 0, &events);
+  seq_held(pair, 1, 0, -1, 0, &events);
+}
+
 static void test_sequencer_stopped(void) {
   int next;
   int events;
@@ -2609,12 +2621,7 @@ static void test_sequencer_stopped(void) {
   check("manual DATA handed over then returns to SILENCE", next, ST_SILENCE);
 
   group("export count while ENABLE is clear");
-  mz_model_pair_reset(1);
-  seq_short_segments(1);
-  mz_model_seq_set(1, 0x1D8, 7);
-  mz_model_seq_set(1, 0x02C, 0);
-  seq_held(1, 0, 1, ST_DFE_EXPORT, 0, &events);
-  seq_held(1, 1, 0, -1, 0, &events);
+  seq_stopped_export(1);
   next = seq_quiet_stopped(1, 0, 2, &events);
   check("stopped DFE_EXPORT holds", next, ST_DFE_EXPORT);
   check("segment 6 while stopped in DFE_EXPORT", mz_model_seq_status(1) & 0xF, 6);
@@ -2624,12 +2631,7 @@ static void test_sequencer_stopped(void) {
   check("export timeout after the restart fails", next, ST_FAIL);
   check("cause 4 after the restart", (mz_model_seq_status(1) >> 8) & 7, 4);
 
-  mz_model_pair_reset(1);
-  seq_short_segments(1);
-  mz_model_seq_set(1, 0x1D8, 7);
-  mz_model_seq_set(1, 0x02C, 0);
-  seq_held(1, 0, 1, ST_DFE_EXPORT, 0, &events);
-  seq_held(1, 1, 0, -1, 0, &events);
+  seq_stopped_export(1);
   next = seq_quiet_stopped(1, 0, 20, &events);
   check("stopped DFE_EXPORT holds past SEQ_EXPORT_TIMEOUT", next, ST_DFE_EXPORT);
   check("no failure while stopped", events, 0);
