@@ -43,9 +43,13 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
     end
   endtask
 
-  task status_at(longint unsigned target, bit hold, int ref_pair, string what);
-    mz_tb_apb_req req = make_req(0, REG_CHIP_STATUS, '0, 4'h0, 0);
-    xfer_at_cycle(target, req);
+  function mz_tb_apb_req status_req();
+    return make_req(0, REG_CHIP_STATUS, '0, 4'h0, 0);
+  endfunction
+
+  // CHIP_STATUS of a completed read against the hold and pair expected
+  task expect_status(mz_tb_apb_req req, bit hold, int ref_pair, string what);
+    logic [31:0] expected = {29'h0, hold, 2'(ref_pair)};
     tb_info($sformatf(
             "CHIP_STATUS in %s (%s): 0x%08h, expected REF_HOLD %0d REF_IN_USE %0d",
             at(
@@ -56,8 +60,19 @@ class mz_tb_pll_ref_failover extends mz_tb_test;
             hold,
             ref_pair
             ));
-    check(!req.err && req.rdata === {29'h0, hold, 2'(ref_pair)}, $sformatf(
-          "CHIP_STATUS %s: PSLVERR %b data 0x%08h", what, req.err, req.rdata));
+    check(!req.err && req.rdata === expected, $sformatf(
+          "CHIP_STATUS %s: PSLVERR %b data 0x%08h, expected 0x%08h",
+          what,
+          req.err,
+          req.rdata,
+          expected
+          ));
+  endtask
+
+  task status_at(longint unsigned target, bit hold, int ref_pair, string what);
+    mz_tb_apb_req req = status_req();
+    xfer_at_cycle(target, req);
+    expect_status(req, hold, ref_pair, what);
   endtask
 
   // Pair reset written in a given cycle
@@ -656,31 +671,6 @@ class mz_tb_ref_slave_start extends mz_tb_pll_ref_failover;
                  ));
       end
     end
-  endtask
-
-  function mz_tb_apb_req status_req();
-    return make_req(0, REG_CHIP_STATUS, '0, 4'h0, 0);
-  endfunction
-
-  task expect_status(mz_tb_apb_req req, bit hold, int pair, string what);
-    logic [31:0] expected = {29'h0, hold, 2'(pair)};
-    tb_info($sformatf(
-            "CHIP_STATUS in %s (%s): 0x%08h, expected REF_HOLD %0d REF_IN_USE %0d",
-            at(
-                req.done_cycle
-            ),
-            what,
-            req.rdata,
-            hold,
-            pair
-            ));
-    check(!req.err && req.rdata === expected, $sformatf(
-          "CHIP_STATUS %s: PSLVERR %b data 0x%08h, expected 0x%08h",
-          what,
-          req.err,
-          req.rdata,
-          expected
-          ));
   endtask
 
   // Write MODE and COMMIT in one frame, so the state is in force from the next
