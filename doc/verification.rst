@@ -1728,25 +1728,22 @@ Back to back      ``b2b_startup``, which alone reaches the export           The 
                                                                             with coverage
 ================= ========================================================= ===========================================
 
-The figures below were measured by ``make coverage JOBS=3`` on a shared
-machine that other jobs loaded, so each step takes longer than it will in
-CI. The whole target took about 27 minutes. Building Verilator's top-level
-image is the largest step, and the longest runs are ``tx_pam_all``
-(302 s) and ``rx_decision_echo`` (293 s). The target was not timed with
-``JOBS=8`` on an idle machine.
+The figures below were measured by the coverage step of ``make ci``,
+run through ``.ci/run`` on eight cores beside the other long steps, as CI
+runs it. The builds and runs wait for their slots in the shared pool, so
+each row shows the time from its start to its end, not the processor time
+it used. The whole step took 2,670 s.
 
 ================= ============== ========================== ===============
 Testbench         Build          Runs                       Run time
 ================= ============== ========================== ===============
-Top level         177 s          30, all passed             403 s
-Echo canceller    24 s           4, all passed              4 s
-Viterbi decoder   39 s           5, all passed              10 s
-Back to back      519 s          1, passed                  965 s
+Top level         1,690 s        36, all passed             797 s
+Echo canceller    1,721 s        4, all passed              559 s
+Viterbi decoder   1,653 s        6, all passed              619 s
+Back to back      984 s          1, passed                  1,682 s
 ================= ============== ========================== ===============
 
-The back-to-back row was measured later by ``make coverage-b2b`` alone, on
-the same kind of loaded machine. With ``b2b_startup`` in the set every cover
-point of the test plan is hit.
+With ``b2b_startup`` in the set every cover point of the test plan is hit.
 
 Results
 ~~~~~~~
@@ -1754,14 +1751,13 @@ Results
 ====================== ===================================== ======== =================
 Figure                 Result                                Target   Measured by
 ====================== ===================================== ======== =================
-Lines of the RTL       97.5 % (1,139 of 1,168)               90 %     ``make coverage``
-Branches of the RTL    97.1 % (1,008 of 1,038)               90 %     ``make coverage``
-Cover points           93 of 98 hit, 5 listed as not         all hit  ``make coverage``
-                       reached
+Lines of the RTL       98.2 % (1,147 of 1,168)               90 %     ``make coverage``
+Branches of the RTL    99.0 % (1,037 of 1,048)               90 %     ``make coverage``
+Cover points           102 of 102 hit                        all hit  ``make coverage``
 ====================== ===================================== ======== =================
 
 Counted per instance, as ``verilator_coverage`` counts, the figures are
-97.9 % of lines and 97.1 % of branches. The exclusions remove 14 points.
+95.3 % of lines and 95.3 % of branches. The exclusions remove 14 points.
 The missed lines and branches lie mostly in the export receiver and the
 sequencer's export states, which need a far end, and in the saturation arms
 of the receiver, the equalizers and the timing loop. The report lists each
@@ -1775,6 +1771,9 @@ The cover points are ``cover property`` statements in bound modules of
 coverage and the simulator compiles them with the other checkers. A point is
 named by its bound instance and its label. Points of a module that has
 several instances (the four pairs) are hit when any instance hits them.
+The checkers hold further points of their own (``apb_checker``,
+``ctl_checker``, ``seq_checker``, ``regs_checker``), which ``make coverage``
+counts in the same way and the table leaves out.
 
 ========================================= =================================================================== =============================================================================
 Point                                     What it is                                                          Reached by
@@ -1807,6 +1806,7 @@ Point                                     What it is                            
 ``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``, ``seq_silence``
 ``seq_cover.c_fail_manual``               A pair leaves FAIL through a manual state                           ``pll_ref_failover``, ``seq_fail``
 ``seq_cover.c_slave_sequence``            A sequencer move on a slave chip                                    ``los_ref_move``, ``seq_slave_onset``
+``seq_cover.c_master_stopped_quiet_kept`` Stopped master in SILENCE, quiet flag kept over a short count       ``seq_silence_stop``
 ``ctl_cover.c_tx_rate_3``                 Transmit DATA at 3 bits per symbol                                  ``adc_fifo_errors``, ``apb_regs``, ``dac_underflow_align`` and 10 more
 ``ctl_cover.c_rx_rate_3``                 Receive data mode at 3 bits per symbol                              ``adc_fifo_errors``, ``coef_resets``, ``dac_underflow_align`` and 12 more
 ``ctl_cover.c_tx_rate_4``                 Transmit DATA at 4 bits per symbol                                  ``apb_regs``, ``dac_underflow_align``, ``fifo_rate_offset`` and 10 more
