@@ -175,7 +175,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 98.2 % line, 99.0 % branch, 102 of 102 cover points | 90 %, 90 %, every point | `make coverage` |
-| Duration of `make ci` through `.ci/run`, 8 cores | 49 min (2,962 s), over, with a gate-level run and single simulations beside it for its first minutes | about half an hour | `.ci/run` |
+| Duration of `make ci` through `.ci/run`, 8 cores | 51 min (3,077 s), over (49 min in a second run) | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,178,781 cells, 21.61 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,555 cells, 2.79 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -0.86 ns by the synthesis estimate, -2.47 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
