@@ -866,7 +866,9 @@ Readings of the specification taken by the model
 - A commit with ``MODE.MANUAL`` set that keeps the pair's state restarts
   neither ``SEQ_COUNT`` nor the quiet count. ``seq_manual_segment`` checks
   ``SEQ_COUNT`` on this reading, and ``seq_silence_stop`` stops checking
-  ``SEQ_COUNT`` after a commit of manual SILENCE in SILENCE.
+  ``SEQ_COUNT`` after a commit of manual SILENCE in SILENCE. The model
+  leaves the symbol of that commit's frame out of the quiet count but
+  counts it in the loss count of DATA. No test depends on either.
 - The loss count goes on in DATA while ``MODE.MANUAL`` is set, as it does
   with ``ENABLE`` clear, and only the move out of DATA waits for the
   sequencer to run. The startup specification says that manual mode stops
