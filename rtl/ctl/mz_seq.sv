@@ -305,15 +305,17 @@ module mz_seq
           end
         end
       end
+      // The export timeout wins over the export condition: only the move to
+      // DATA, made from SWITCHOVER, may take its boundary
       ST_DFE_EXPORT: begin
-        if (export_done) begin
-          decide         = 1'b1;
-          decide_state   = ST_SWITCHOVER;
-          decide_segment = SEG_DATA;
-        end else if (export_end_q) begin
+        if (export_end_q) begin
           decide       = 1'b1;
           decide_state = ST_FAIL;
           decide_cause = CAUSE_EXPORT;
+        end else if (export_done) begin
+          decide         = 1'b1;
+          decide_state   = ST_SWITCHOVER;
+          decide_segment = SEG_DATA;
         end
       end
       ST_SWITCHOVER: begin
