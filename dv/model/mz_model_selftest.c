@@ -2113,6 +2113,7 @@ static void test_decoder(void) {
 /* Sequencer: one symbol with the export flags clear */
 #define SEQ_SHORT_SEG3 4
 #define SEQ_SHORT_SEG5 3
+#define SEQ_SHORT_EXPORT_TIMEOUT 7
 #define SEQ_LOUD 8192
 #define SEQ_LEVEL_RESET 0x4000
 
@@ -2370,7 +2371,7 @@ static void test_sequencer(void) {
   seq_short_segments(3);
   mz_model_seq_set(3, 0x1E4, 0);
   mz_model_seq_set(3, 0x1E8, 100);
-  mz_model_seq_set(3, 0x1D8, 7);
+  mz_model_seq_set(3, 0x1D8, SEQ_SHORT_EXPORT_TIMEOUT);
   seq_step(3, MASTER, 0, 0, 0, &events);
   seq_run(3, MASTER, ST_SILENCE, 0, 100, &next, &events);
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
@@ -2558,7 +2559,7 @@ static void seq_stopped_export(int pair) {
 
   mz_model_pair_reset(pair);
   seq_short_segments(pair);
-  mz_model_seq_set(pair, 0x1D8, 7);
+  mz_model_seq_set(pair, 0x1D8, SEQ_SHORT_EXPORT_TIMEOUT);
   mz_model_seq_set(pair, 0x02C, 0);
   seq_held(pair, 0, 1, ST_DFE_EXPORT, 0, &events);
   seq_held(pair, 1, 0, -1, 0, &events);
@@ -2639,6 +2640,258 @@ static void test_sequencer_stopped(void) {
   next = seq_held(1, 0, 0, -1, 0, &events);
   check("timeout passed while stopped fails at the first boundary", next, ST_FAIL);
   check("FAIL event at that boundary", events, MZ_MODEL_SEQ_FAIL);
+}
+
+/* EXPORT_STATUS flags as the sequencer takes them */
+#define SEQ_HOLD_FAR 1
+#define SEQ_FAR_ACK 2
+#define SEQ_FAR_MARKER 4
+
+/* One quiet symbol of a master with the export flags, ACK_SENT and the data conditions */
+static int seq_export_step(int pair, int flags, int ack_sent, int rx_data, int tx_data,
+                           int *events) {
+  int next;
+  mz_model_seq_symbol(pair, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, rx_data, flags & 1,
+                      (flags >> 1) & 1, (flags >> 2) & 1, ack_sent, tx_data, &next, events);
+  return next;
+}
+
+/* Symbols of DFE_EXPORT with HOLD_FAR and ACK_SENT but no acknowledge, returning the events */
+static int seq_export_waits(int pair, int symbols) {
+  int all_events = 0;
+  int events;
+  int next = ST_DFE_EXPORT;
+  int i;
+  for (i = 0; i < symbols; i++) {
+    next = seq_export_step(pair, SEQ_HOLD_FAR, 1, 0, 0, &events);
+    all_events |= events;
+  }
+  check("DFE_EXPORT waits without FAR_ACK or FAR_MARKER", next, ST_DFE_EXPORT);
+  return all_events;
+}
+
+/* A master taken into DFE_EXPORT by the sequencer, export count 0 */
+static void seq_running_export(int pair) {
+  int next;
+  int events;
+
+  mz_model_pair_reset(pair);
+  seq_short_segments(pair);
+  mz_model_seq_set(pair, 0x1E4, 0);
+  mz_model_seq_set(pair, 0x1D8, SEQ_SHORT_EXPORT_TIMEOUT);
+  seq_step(pair, MASTER, 0, 0, 0, &events);
+  seq_run(pair, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  seq_run(pair, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_far_answered(pair, &next, &events);
+  seq_run(pair, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
+  seq_run_answered(pair, MASTER, ST_DUPLEX_TRAIN, SEQ_SHORT_SEG5, 0, &next, &events);
+  check("sequencer enters DFE_EXPORT", next, ST_DFE_EXPORT);
+  check("export bank loaded at the entry", events, MZ_MODEL_SEQ_EXPORT_ENTRY);
+}
+
+/* A running master moved to SWITCHOVER by the export condition of the given export count */
+static void seq_switchover_at(int pair, int count) {
+  int next;
+  int events;
+
+  seq_running_export(pair);
+  seq_export_waits(pair, count);
+  next = seq_export_step(pair, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 0, &events);
+  check("condition before the timeout moves to SWITCHOVER", next, ST_SWITCHOVER);
+  check("precoder load at the move", events, MZ_MODEL_SEQ_SWITCH_ENTRY);
+  check("segment 7 in SWITCHOVER", mz_model_seq_status(pair) & 0xF, 7);
+}
+
+/* A pair that has just entered SILENCE with the given SEQ_QUIET and SEQ_SILENCE_TIMEOUT 40 */
+static void seq_silence_start(int pair, int role, int quiet) {
+  int events;
+
+  mz_model_pair_reset(pair);
+  seq_short_segments(pair);
+  mz_model_seq_set(pair, 0x1C0, quiet);
+  seq_step(pair, role, 0, 0, 0, &events);
+}
+
+/* Quiet SILENCE frames with ENABLE clear, then ENABLE set again */
+static void seq_stop_in_silence(int pair, int role, int symbols) {
+  int all_events = 0;
+  int events;
+  int i;
+
+  mz_model_seq_set(pair, 0x02C, 0);
+  for (i = 0; i < symbols; i++) {
+    seq_step(pair, role, 0, 0, 0, &events);
+    all_events |= events;
+  }
+  check("stopped pair stays in SILENCE", mz_model_seq_state(pair), ST_SILENCE);
+  check("nothing raised while stopped in SILENCE", all_events, 0);
+  check("SEQ_COUNT past SEQ_SILENCE_TIMEOUT while stopped", mz_model_seq_count(pair), symbols);
+  mz_model_seq_set(pair, 0x02C, 1);
+}
+
+static void test_sequencer_timeouts(void) {
+  int next;
+  int events;
+  int frames;
+
+  group("export timeout at the boundary of the export condition");
+  mz_model_init(4);
+  seq_running_export(0);
+  check("no event while DFE_EXPORT waits", seq_export_waits(0, SEQ_SHORT_EXPORT_TIMEOUT - 1), 0);
+  check("frame of export count SEQ_EXPORT_TIMEOUT - 1", mz_model_seq_count(0),
+        SEQ_SHORT_EXPORT_TIMEOUT - 1);
+  next = seq_export_step(0, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 0, &events);
+  check("condition met at the timeout boundary fails", next, ST_FAIL);
+  check("FAIL event without a precoder or export bank load", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 4 at the condition's boundary", (mz_model_seq_status(0) >> 8) & 7, 4);
+  check("segment 0 in FAIL", mz_model_seq_status(0) & 0xF, 0);
+  next = seq_export_step(0, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 0, &events);
+  check("no SWITCHOVER one boundary later", next, ST_FAIL);
+  check("no event one boundary later", events, 0);
+
+  group("export timeout passed while ENABLE is clear");
+  seq_stopped_export(1);
+  seq_quiet_stopped(1, 0, 4, &events);
+  for (frames = 0; frames < 4; frames++) {
+    next = seq_export_step(1, SEQ_HOLD_FAR | SEQ_FAR_MARKER, 1, 0, 0, &events);
+    check("no SWITCHOVER while stopped", next, ST_DFE_EXPORT);
+    check("no event while stopped", events, 0);
+  }
+  check("export count past SEQ_EXPORT_TIMEOUT while stopped", mz_model_seq_count(1), 9);
+  mz_model_seq_set(1, 0x02C, 1);
+  next = seq_export_step(1, SEQ_HOLD_FAR | SEQ_FAR_MARKER, 1, 0, 0, &events);
+  check("condition at the first running boundary fails", next, ST_FAIL);
+  check("FAIL event alone at the first running boundary", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 4 at the first running boundary", (mz_model_seq_status(1) >> 8) & 7, 4);
+
+  seq_running_export(2);
+  mz_model_seq_set(2, 0x02C, 0);
+  seq_export_waits(2, SEQ_SHORT_EXPORT_TIMEOUT + 3);
+  next = seq_export_step(2, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 0, &events);
+  check("stopped sequencer keeps DFE_EXPORT on the condition", next, ST_DFE_EXPORT);
+  mz_model_seq_set(2, 0x02C, 1);
+  next = seq_export_step(2, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 0, &events);
+  check("stop of a sequencer's DFE_EXPORT fails at the first running boundary", next, ST_FAIL);
+  check("FAIL event alone after the stop", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 4 after the stop", (mz_model_seq_status(2) >> 8) & 7, 4);
+
+  group("export timeout passed in manual DFE_EXPORT");
+  mz_model_pair_reset(3);
+  seq_short_segments(3);
+  mz_model_seq_set(3, 0x1D8, SEQ_SHORT_EXPORT_TIMEOUT);
+  next = seq_held(3, 0, 1, ST_DFE_EXPORT, 0, &events);
+  check("commit of DFE_EXPORT wins over the move out of IDLE", next, ST_DFE_EXPORT);
+  check("no entry load at the commit", events, 0);
+  next = seq_quiet_stopped(3, 1, 10, &events);
+  check("manual DFE_EXPORT holds past SEQ_EXPORT_TIMEOUT", next, ST_DFE_EXPORT);
+  check("no event in manual DFE_EXPORT", events, 0);
+  seq_held(3, 1, 0, -1, 0, &events);
+  check("export count of the manual frames", mz_model_seq_count(3), 11);
+  next = seq_export_step(3, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 0, &events);
+  check("condition once MANUAL clears fails", next, ST_FAIL);
+  check("FAIL event alone once MANUAL clears", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 4 once MANUAL clears", (mz_model_seq_status(3) >> 8) & 7, 4);
+
+  group("switch-over before the export timeout and DATA at it");
+  seq_switchover_at(0, SEQ_SHORT_EXPORT_TIMEOUT - 2);
+  next = seq_export_step(0, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 1, 1, &events);
+  check("DATA at the timeout boundary", next, ST_DATA);
+  check("no event at the move to DATA", events, 0);
+  check("no cause in DATA", (mz_model_seq_status(0) >> 8) & 7, 0);
+  check("segment 7 in DATA", mz_model_seq_status(0) & 0xF, 7);
+
+  seq_switchover_at(1, SEQ_SHORT_EXPORT_TIMEOUT - 2);
+  next = seq_export_step(1, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 0, 1, &events);
+  check("DATA symbols sent without data mode fail at the timeout", next, ST_FAIL);
+  check("FAIL event in SWITCHOVER", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 4 in SWITCHOVER", (mz_model_seq_status(1) >> 8) & 7, 4);
+
+  group("DATA after an export timeout passed while ENABLE is clear");
+  seq_switchover_at(2, 1);
+  mz_model_seq_set(2, 0x02C, 0);
+  for (frames = 0; frames < 6; frames++) {
+    next = seq_export_step(2, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 1, 1, &events);
+  }
+  check("stopped SWITCHOVER holds with the DATA condition", next, ST_SWITCHOVER);
+  check("SEQ_COUNT of the stopped SWITCHOVER", mz_model_seq_count(2), 6);
+  mz_model_seq_set(2, 0x02C, 1);
+  next = seq_export_step(2, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 1, 1, &events);
+  check("DATA at the first running boundary", next, ST_DATA);
+  check("no event at the move to DATA after the stop", events, 0);
+  check("no cause after the stop", (mz_model_seq_status(2) >> 8) & 7, 0);
+
+  seq_switchover_at(3, 1);
+  mz_model_seq_set(3, 0x02C, 0);
+  for (frames = 0; frames < 6; frames++) {
+    seq_export_step(3, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 1, 1, &events);
+  }
+  mz_model_seq_set(3, 0x02C, 1);
+  next = seq_export_step(3, SEQ_HOLD_FAR | SEQ_FAR_ACK, 1, 1, 0, &events);
+  check("data mode without DATA symbols fails at the first running boundary", next, ST_FAIL);
+  check("cause 4 without DATA symbols", (mz_model_seq_status(3) >> 8) & 7, 4);
+
+  group("silence timeout at the boundary that completes the quiet count");
+  seq_silence_start(0, MASTER, 20);
+  frames = seq_run(0, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("master reaches 2 x SEQ_QUIET in the frame of SEQ_COUNT 39", frames, 40);
+  check("master moves to ECHO_TRAIN at the timeout boundary", next, ST_ECHO_TRAIN);
+  check("no FAIL event for the master", events, 0);
+  check("no cause for the master", (mz_model_seq_status(0) >> 8) & 7, 0);
+
+  seq_silence_start(1, MASTER, 20);
+  seq_step(1, MASTER, 0, seq_answer_res(1), 0, &events);
+  check("loud first SILENCE symbol", seq_energy(1), 1);
+  frames = seq_run(1, MASTER, ST_SILENCE, 0, 100, &next, &events);
+  check("master one quiet symbol short", frames, 39);
+  check("master one symbol short fails", next, ST_FAIL);
+  check("FAIL event one symbol short", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 1 one symbol short", (mz_model_seq_status(1) >> 8) & 7, 1);
+
+  seq_silence_start(2, SLAVE, 40);
+  for (frames = 0; frames < 40; frames++) next = seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("slave arms at the timeout boundary", next, ST_SILENCE);
+  check("no FAIL event for the slave", events, 0);
+  check("slave ONSET_WAIT at the timeout boundary", (mz_model_seq_status(2) >> 4) & 1, 1);
+  check("slave past SEQ_SILENCE_TIMEOUT", mz_model_seq_count(2), 40);
+  next = seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("armed slave waits past the timeout", next, ST_SILENCE);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("onset after the timeout", next, ST_FAR_TRAIN);
+
+  seq_silence_start(3, SLAVE, 41);
+  frames = seq_run(3, SLAVE, ST_SILENCE, 0, 100, &next, &events);
+  check("slave one quiet symbol short", frames, 40);
+  check("slave one symbol short fails", next, ST_FAIL);
+  check("cause 1 for the slave", (mz_model_seq_status(3) >> 8) & 7, 1);
+
+  group("silence timeout passed while ENABLE is clear");
+  seq_silence_start(0, MASTER, 25);
+  seq_stop_in_silence(0, MASTER, 49);
+  next = seq_step(0, MASTER, 0, 0, 0, &events);
+  check("master reaches 2 x SEQ_QUIET at the first running boundary", next, ST_ECHO_TRAIN);
+  check("no FAIL event at the master's restart", events, 0);
+
+  seq_silence_start(1, MASTER, 25);
+  seq_stop_in_silence(1, MASTER, 48);
+  next = seq_step(1, MASTER, 0, 0, 0, &events);
+  check("master short of 2 x SEQ_QUIET fails at the first running boundary", next, ST_FAIL);
+  check("FAIL event at the master's restart", events, MZ_MODEL_SEQ_FAIL);
+  check("cause 1 at the master's restart", (mz_model_seq_status(1) >> 8) & 7, 1);
+
+  seq_silence_start(2, SLAVE, 50);
+  seq_stop_in_silence(2, SLAVE, 49);
+  next = seq_step(2, SLAVE, 0, 0, 0, &events);
+  check("slave arms at the first running boundary", next, ST_SILENCE);
+  check("no FAIL event at the slave's restart", events, 0);
+  check("ONSET_WAIT at the slave's restart", (mz_model_seq_status(2) >> 4) & 1, 1);
+  next = seq_step(2, SLAVE, 0, SEQ_LOUD, 0, &events);
+  check("onset after the slave's restart", next, ST_FAR_TRAIN);
+
+  seq_silence_start(3, SLAVE, 50);
+  seq_stop_in_silence(3, SLAVE, 48);
+  next = seq_step(3, SLAVE, 0, 0, 0, &events);
+  check("slave short of SEQ_QUIET fails at the first running boundary", next, ST_FAIL);
+  check("cause 1 at the slave's restart", (mz_model_seq_status(3) >> 8) & 7, 1);
 }
 
 /* Receiver equalizer, timing loop and decision unit */
@@ -3530,6 +3783,7 @@ int main(void) {
   test_decoder();
   test_sequencer();
   test_sequencer_stopped();
+  test_sequencer_timeouts();
   refused = mz_model_error_count();
   test_rx_slicers();
   test_rx_timing();

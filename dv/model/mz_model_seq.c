@@ -393,10 +393,14 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
   }
   s->manual = manual_next;
   s->role = role;
+
+  /* Saturate the export count, so that a timeout passed in a long stop still acts */
   if (s->state == STATE_DFE_EXPORT || s->state == STATE_SWITCHOVER) {
-    s->export_count = next == STATE_DFE_EXPORT || next == STATE_SWITCHOVER
-                          ? s->export_count + 1u
-                          : 0u;
+    if (next != STATE_DFE_EXPORT && next != STATE_SWITCHOVER) {
+      s->export_count = 0;
+    } else if (s->export_count < SEQ_COUNT_MAX) {
+      s->export_count++;
+    }
   }
 
   /* Counts of the new state */
