@@ -141,10 +141,14 @@ reference does not model.
 At the sequencer's move into DFE_EXPORT the reference loads the export bank
 with the model's rounded feedback taps after the decision call of the frame
 that ends, which are the values the export bus shows in slot 46 of that
-frame. The reference does not follow the receiver's staging writes into its
-precoder reference, so a move into SWITCHOVER by the sequencer is reported
-as a testbench error. Tests enter SWITCHOVER through ``MODE.MANUAL`` and can
-then hand the pair to the sequencer.
+frame. The deframer's writes into the precoder staging bank reach the
+reference after the decision call of their frame, and the sequencer's move
+into SWITCHOVER loads the reference's active bank from it. A staging-bank
+read in slots 42 to 47 of a frame in DFE_EXPORT or SWITCHOVER is not
+checked, because the deframer writes in slot 41. The reference does not
+follow the rate that the first good export frame loads into
+``RATE.RX_BITS``, so a test that sends export frames gives them the receive
+rate in force.
 
 The timing reference keeps, for every pair, the boundary at which it last
 became usable, and decides each move and return from the candidates of the
@@ -232,7 +236,9 @@ that decays over about 32,768 symbols.
 A channel can also be quiet, with no echo path, so that its ADC sees only the
 noise and a far-end test source. The source adds a random 2-PAM level, held
 for both samples of a symbol, to every ADC sample. It stands in for the far
-end in the single-instance tests of onset and loss of signal.
+end in the single-instance tests of onset and loss of signal. A test can
+also queue the signs of the source's symbols, which is how
+``seq_export_timeout`` sends a slave far end's scrambled export frames.
 
 ERLE meter
 ~~~~~~~~~~
@@ -598,6 +604,28 @@ Test                         What it checks                                     
                              state and cause 40 frames later. Pairs 0 and 2 leave FAIL
                              by a pair reset, which clears the cause, pairs 1 and 3 by
                              a manual state, which keeps it.
+``seq_export_timeout``       Three pairs of a master chip on quiet channels, with a     Export timeout against the export
+                             testbench far end that sends scrambled export frames at    condition at one boundary, running and
+                             the ADC, the first without the acknowledge. Its first good after a stop with ``ENABLE`` clear, FAIL
+                             frame ends between the headers of the pair's second and    cause 4, silence in FAIL, precoder load
+                             third export frames, so the export condition is first met  at SWITCHOVER
+                             at export count 3,240. Pair 0, handed DUPLEX_TRAIN, is
+                             moved to DFE_EXPORT by the sequencer with
+                             ``SEQ_EXPORT_TIMEOUT`` 3,241 and must fail with cause 4 at
+                             that boundary. Pair 1 is stopped with ``ENABLE`` clear in
+                             its first manual DFE_EXPORT frame, passes a timeout drawn
+                             from 1 to 3,240, and must fail at the first boundary at
+                             which ``ENABLE`` is in force. Pair 2, the control, has the
+                             timeout at 3,242 and must move to SWITCHOVER with
+                             ``STATE_CHANGE`` alone and fail one frame later. The
+                             condition must be unmet one frame before the planned one
+                             and met in it. ``STATUS``, ``SEQ_STATUS``, ``SEQ_COUNT``,
+                             ``EXPORT_STATUS`` and ``IRQ_STATUS`` read at fixed slots
+                             around each boundary, ``irq_o`` in slots 0 and 1. Through
+                             a shaper that passes x(n) to the DAC, the samples of the
+                             last symbol formed before FAIL must be nonzero and those
+                             of the next three zero. Only the control loads the
+                             precoder's active bank. ``+CASES`` selects cases.
 ``seq_manual_segment``       Short segments, far end on or off and the ERLE check       Segment of a state set through
                              passing or failing, drawn from the seed. A manual          ``MODE.MANUAL`` for the role in force,
                              ECHO_TRAIN committed at the boundary at which a master     after a role change and after a commit
@@ -671,10 +699,11 @@ Large first postcursor                  Feedback tap b_1 converges to the channe
                                         MSE monitor matches the model (``b2b_postcursor``)
 Timing loop                             Phase word wander bounded over the long data-mode runs
                                         (``b2b_data_*``)
-Export handshake by the sequencer       The moves into SWITCHOVER and DATA by the sequencer on a
-                                        single chip, with the testbench sending the far end's
-                                        export frames and marker at the ADC. Markers with 16
-                                        and 17 bit errors are checked back to back
+Export handshake by the sequencer       The move into DATA by the sequencer on a single chip,
+                                        with the testbench sending the far end's marker at the
+                                        ADC. ``seq_export_timeout`` sends export frames and
+                                        covers the move into SWITCHOVER. Markers with 16 and 17
+                                        bit errors are checked back to back
                                         (``b2b_marker_errors_*``) until then.
 ======================================= ===========================================================
 

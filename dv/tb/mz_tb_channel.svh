@@ -27,9 +27,11 @@ class mz_tb_channel;
   int noise_sd;
   int noise_seed;
 
-  // Far-end test source: a random 2-PAM level held for both samples of a symbol
+  // Far-end test source: a 2-PAM level held for both samples of a symbol, random
+  // unless a test has queued its symbols (one for the positive level)
   int far_level;
   int far_sign;
+  bit far_queue[$];
   longint unsigned far_samples;
   longint unsigned samples;
   longint unsigned underruns;
@@ -127,7 +129,8 @@ class mz_tb_channel;
     if (noise_sd != 0) noise = $dist_normal(noise_seed, 0, noise_sd);
     v = (acc >>> CHANNEL_TABLE_SHIFT) + noise;
     v = (v + (1 << (CHANNEL_ADC_SHIFT - 1))) >>> CHANNEL_ADC_SHIFT;
-    if (far_samples % 2 == 0) far_sign = $urandom_range(1, 0) ? 1 : -1;
+    if (far_samples % 2 == 0 && far_queue.size() != 0) far_sign = far_queue.pop_front() ? 1 : -1;
+    else if (far_samples % 2 == 0) far_sign = $urandom_range(1, 0) ? 1 : -1;
     far_samples++;
     v += far_sign * far_level;
     if (v > 32767) v = 32767;

@@ -326,6 +326,8 @@ class mz_tb_env;
   // Receive pass of the frame that ends, after every window access it serves
   function void receive_pass(int p);
     mz_tb_pair_ref pr = pairs[p];
+    int tap;
+    int value;
     if (pr.in_reset) return;
     pr.rx.model_pass(frame, pr.state_act, pr.state_prev, pr.adc.started ? pr.d1 : 0,
                      pr.adc.started ? pr.d0 : 0, pr.adc.started, mz_model_seq_guard(p),
@@ -337,6 +339,12 @@ class mz_tb_env;
     pr.rxd.model_symbol(frame, mz_model_seq_status(p) [SEQ_FFE_ON],
                         pr.snap_force && pr.snap_sets[SNAP_FFE],
                         pr.snap_force && pr.snap_sets[SNAP_DFE], pr.rx_act);
+
+    // Follow the deframer's writes into the precoder staging bank
+    if (pr.rxd.enabled && mz_model_rxd_pre_wr(p, tap, value) != 0) begin
+      pr.pre_stage[tap-1] = value;
+      mz_model_write_pre_stage(p, tap, value);
+    end
     pr.d1 = 0;
     pr.d0 = 0;
     if (pr.rx.last_saturations != 0) begin
@@ -531,9 +539,8 @@ class mz_tb_env;
     if (events & SEQ_EVENT_SIGNAL_LOST) pr.raise(IRQ_SIGNAL_LOST, CNT_SIGNAL_LOST);
     if (events & SEQ_EVENT_EXPORT_ENTRY) pr.load_export_bank();
     if (events & SEQ_EVENT_SWITCH_ENTRY) begin
-      tb_error($sformatf(
-               "testbench: pair %0d reached SWITCHOVER by the sequencer, which needs a far end", p
-               ));
+      mz_model_pre_load(p);
+      pr.pre_act = pr.pre_stage;
     end
     if (new_state != pr.state_act) begin
       pr.irq_status[IRQ_STATE_CHANGE] = 1;

@@ -29,6 +29,7 @@ package mz_tb_pkg;
   `include "mz_tb_tests_ref.svh"
   `include "mz_tb_tests_seq.svh"
   `include "mz_tb_tests_fail.svh"
+  `include "mz_tb_tests_export.svh"
   `include "mz_tb_tests_manual.svh"
   `include "mz_tb_tests_ctl.svh"
   `include "mz_tb_tests.svh"

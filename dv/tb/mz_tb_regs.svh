@@ -156,8 +156,13 @@ class mz_tb_regs;
       end
       default: begin
         int k;
+        // The deframer writes the staging bank in slot 41, and the reference
+        // follows it only at the end of the frame
         k = window_index(offset, WIN_PRE_STAGE, PRE_WORDS);
-        if (k >= 0) return 32'(pr.pre_stage[k]);
+        if (k >= 0) begin
+          known = !(pr.state_act inside {ST_DFE_EXPORT, ST_SWITCHOVER} && slot > RXD_EVENT_SLOT);
+          return 32'(pr.pre_stage[k]);
+        end
         k = window_index(offset, WIN_PRE_ACTIVE, PRE_WORDS);
         if (k >= 0) return 32'(pr.pre_act[k]);
         k = window_index(offset, WIN_EXPORT, PRE_WORDS);

@@ -89,6 +89,7 @@ localparam int unsigned RXD_PHASE_SLOT = 45;
 localparam int unsigned RXD_STATUS_SLOT = 40;
 localparam int unsigned RXD_FLAGS_SLOT = 47;
 localparam int unsigned RXD_EXPORT_SLOT = 46;
+localparam int unsigned RXD_EVENT_SLOT = 41;
 localparam int unsigned RXD_BEAT_SLOT = 45;
 localparam int unsigned RXD_WINDOW_FIRST_SLOT = 11;
 localparam int unsigned RXD_FIFO_DEPTH = 16;

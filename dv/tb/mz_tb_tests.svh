@@ -25,6 +25,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_seq_silence_stop seq_silence_stop;
   mz_tb_seq_erle seq_erle;
   mz_tb_seq_fail seq_fail;
+  mz_tb_seq_export_timeout seq_export_timeout;
   mz_tb_seq_manual_segment seq_manual_segment;
   mz_tb_reset_commands reset_commands;
   mz_tb_ref_move_order ref_move_order;
@@ -155,6 +156,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "seq_fail": begin
       seq_fail = new(env);
       return seq_fail;
+    end
+    "seq_export_timeout": begin
+      seq_export_timeout = new(env);
+      return seq_export_timeout;
     end
     "seq_manual_segment": begin
       seq_manual_segment = new(env);
