@@ -1831,6 +1831,7 @@ Point                                     What it is                            
 ``seq_cover.c_dfe_export_fail``           The sequencer moves from DFE_EXPORT to FAIL                         ``seq_fail``
 ``seq_cover.c_switchover_data``           The sequencer moves from SWITCHOVER to DATA                         ``b2b_startup``
 ``seq_cover.c_switchover_fail``           The sequencer moves from SWITCHOVER to FAIL                         ``seq_fail``
+``seq_cover.c_export_timeout_condition``  Export condition met at the boundary of the export timeout          ``seq_export_timeout``
 ``seq_cover.c_data_silence``              The sequencer moves from DATA to SILENCE                            ``los_ref_move``
 ``seq_cover.c_fail_reset``                A pair leaves FAIL through a pair reset                             ``seq_fail``, ``seq_silence``
 ``seq_cover.c_fail_manual``               A pair leaves FAIL through a manual state                           ``pll_ref_failover``, ``seq_fail``

@@ -11,6 +11,8 @@ module mz_seq_cover
     input logic                      manual_i,
     input logic                      in_reset_i,
     input pair_state_e               state_i,
+    input logic                      export_done,
+    input logic                      export_end_q,
     input seq_cfg_t                  cfg_i,
     input logic                      quiet_done_q,
     input logic        [SEQ_LEN_W:0] quiet_next_q,
@@ -76,6 +78,10 @@ module mz_seq_cover
   cover property (move_o && state_i == ST_SWITCHOVER && move_state_o == ST_FAIL);
   c_data_silence :
   cover property (move_o && state_i == ST_DATA && move_state_o == ST_SILENCE);
+
+  // Export condition met at the boundary of the export timeout
+  c_export_timeout_condition :
+  cover property (move_o && state_i == ST_DFE_EXPORT && export_done && export_end_q);
 
   // Ways out of FAIL: a pair reset or a manual state
   c_fail_reset :
