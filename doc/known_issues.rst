@@ -637,11 +637,26 @@ Coverage
 
 Top-level testbench
 
-- With no far end, a single instance checks ``HOLD_FAR``, ``FAR_ACK``,
-  ``FAR_MARKER``, ``ACK_SENT``, the export counters and the rate load only
-  at their reset values. The moves into SWITCHOVER and DATA by the
-  sequencer are reached only back to back, and so are markers with 16 and 17
-  bit errors (``b2b_marker_errors_*``).
+- A single instance has a far end only in ``seq_export_timeout``, where a
+  testbench source sends export frames at the ADC. ``FAR_MARKER``, the
+  export counters and the rate load are checked only at their reset
+  values. The move into DATA by the sequencer is reached only back to
+  back, and so are markers with 16 and 17 bit errors
+  (``b2b_marker_errors_*``).
+- The reference follows the deframer's writes into the precoder staging
+  bank at the end of the frame, so a staging-bank read in slots 42 to 47 of
+  a frame in DFE_EXPORT or SWITCHOVER is not compared. It does not follow
+  the rate load of the first good export frame, so ``seq_export_timeout``
+  sends the receive rate in force.
+- The reference takes ``HOLD_FAR`` for a header's acknowledge after the
+  decision call of the frame that forms the header's first sync symbol,
+  where the datapath specification takes it as it is in slot 32 of that
+  frame. The two differ only when ``HOLD_FAR`` rises later in that frame,
+  which ``seq_export_timeout`` keeps clear of.
+- The sequencer's checker has no planted fault that exercises the far-end
+  exemption of ``a_mse_check``, and no assertion requires a quiet far-end
+  check to return the pair to SILENCE. The existing ones only limit which
+  moves are allowed.
 - The loss, quiet and onset tests use a 2-PAM test source at the ADC, not a
   far-end transmitter.
 - No APB read can complete in the cycle after a write, so the register
@@ -728,12 +743,6 @@ Design
   the layout must run at reduced ``LANES``. The carry-save rows account for
   about 24,000 of them. The feedback equalizer is about 20,000 cells per
   pair, and the decoder keeps its 49-symbol store in flops.
-- A pair in DFE_EXPORT whose export condition (``HOLD_FAR``, ``FAR_ACK``
-  or ``FAR_MARKER``, and ``ACK_SENT``) is first met in the frame whose
-  export count is ``SEQ_EXPORT_TIMEOUT`` - 1 moves to SWITCHOVER, loads the
-  precoder's active bank and raises ``IRQ_STATUS.STATE_CHANGE``, and fails
-  with cause 4 one boundary later. The startup specification has it fail
-  at that boundary, and the model does. No test reaches this frame.
 - A SWITCHOVER set through ``MODE.MANUAL`` from a state other than
   DFE_EXPORT goes on from the export count of the pair's last export, so
   its export timeout can come early. The startup specification defines the
@@ -743,6 +752,17 @@ Design
   symbol with energy before the sequencer runs stays armed, and moves at
   the first boundary with energy once it runs. The startup specification
   does not say whether a symbol with energy in a stop counts as the onset.
+- A failed pair sends zero symbols from its first FAIL frame, but its DAC
+  port carries the shaper's tail of the earlier symbols for up to 23 more
+  symbols. The startup specification calls the pair silent from then on
+  and gives no cycle at which the port itself reaches zero.
+  ``seq_export_timeout`` checks the silence through a shaper that passes
+  x(n) straight to the DAC.
+- A master whose quiet count reaches 2 x ``SEQ_QUIET`` while the sequencer
+  is stopped, and which then hears energy, neither moves nor fails with
+  cause 1 once the sequencer runs, until the line is quiet for 2 x
+  ``SEQ_QUIET`` symbols again. The design and the model read "has reached
+  the figure of its role by then" as reached at any time in that SILENCE.
 - The 55 dB ERLE target is met with about 1.7 dB of margin
   (``ec_erle_medium``, pair 2, 56.71 dB, ``make test``), 1.0 to 2.9 dB below
   the generator's least-squares bound.
@@ -875,5 +895,6 @@ Readings of the specification taken by the model
   loss detection without saying whether the count stops. No top-level test
   tells the two readings apart.
 - A state set by hand shows its later segment in ``SEQ_STATUS.SEGMENT``
-  once ``MANUAL`` is clear, also while ``ENABLE`` is still clear. No test
-  reads it there.
+  once ``MANUAL`` is clear, also while ``ENABLE`` is still clear. The
+  startup specification says that a stop keeps the segment the pair was
+  in, which for a state set by hand reads 0. No test reads it there.
