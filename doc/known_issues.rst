@@ -114,21 +114,23 @@ Targets not met
 =============================== ========================= ===================================
 Target                          Best figure               Reason
 =============================== ========================= ===================================
-96 MHz at the slow corner,      -0.86 ns worst setup      Measured by ``make synth`` on the
-full design                     slack by the synthesis    present design (1,178,781 cells).
-                                estimate (-0.76 ns on the The netlist timing, with wires by
-                                previous revision)        area and fan-out, gives -2.47 ns.
-                                                          Its worst paths, about 12.3 ns and
-                                                          33 levels, are the transmitter's
-                                                          DATA symbol index, a 32-bit
-                                                          increment in one cycle. Next is the
-                                                          precoder's accumulation from its
-                                                          first multiply stage (-2.03 ns, 50
-                                                          levels). Of the worst path, 5.68 ns
-                                                          are cell delay and 6.65 ns the
+96 MHz at the slow corner,      -0.45 ns worst setup      Measured by ``make synth`` on the
+full design                     slack by the synthesis    present design (1,180,327 cells).
+                                estimate (-0.86 ns on the The netlist timing, with wires by
+                                previous revision)        area and fan-out, gives -2.09 ns.
+                                                          Its worst paths, about 11.9 ns and
+                                                          33 levels, run from the control
+                                                          unit's pair reset flag into the
+                                                          32-bit event and segment counters.
+                                                          Next is the timing loop's early
+                                                          multiply (-1.92 ns, 45 levels). On
+                                                          the previous revision the
+                                                          transmitter's DATA symbol index led
+                                                          (-2.47 ns). Of the worst path, 5.70
+                                                          ns are cell delay and 6.21 ns the
                                                           wire-load estimate. Without wire
                                                           loads every path meets the clock by
-                                                          2.02 ns or more. A run on the
+                                                          1.93 ns or more. A run on the
                                                           design before the mend of the
                                                           manual segment, which changes only
                                                           the control unit, gave -1.10 ns and
@@ -769,10 +771,10 @@ Design
 
 Synthesis and layout
 
-- The worst paths of ``make synth`` are the transmitter's DATA symbol
-  index (-2.47 ns in the netlist timing, 33 levels), a 32-bit increment in
-  one cycle, then the precoder's accumulation from its first multiply stage
-  (-2.03 ns, 50 levels). Thousands of endpoints are still negative.
+- The worst paths of ``make synth`` run from the control unit's pair reset
+  flag into its 32-bit event and segment counters (-2.09 ns in the netlist
+  timing, 33 levels), then through the timing loop's early multiply
+  (-1.92 ns, 45 levels). Thousands of endpoints are still negative.
 - Synthesis builds an adder as a carry chain whenever its own estimate
   calls the clock met, and none of its options selects the adder form. The
   synthesis script lengthens register-to-register paths by 15 % in the

@@ -176,9 +176,9 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 98.2 % line, 99.0 % branch, 102 of 102 cover points | 90 %, 90 %, every point | `make coverage` |
 | Duration of `make ci` through `.ci/run`, 8 cores | 51 min (3,077 s), over (49 min in a second run) | about half an hour | `.ci/run` |
-| Cells, area, SRAM macros (full design) | 1,178,781 cells, 21.61 mm2, 108 macros | | `make synth` |
-| Echo canceller per pair | 109,555 cells, 2.79 mm2, 27 macros | | `make synth` |
-| Worst setup slack at 96 MHz, slow corner | -0.86 ns by the synthesis estimate, -2.47 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
+| Cells, area, SRAM macros (full design) | 1,180,327 cells, 21.61 mm2, 108 macros | | `make synth` |
+| Echo canceller per pair | 109,957 cells, 2.79 mm2, 27 macros | | `make synth` |
+| Worst setup slack at 96 MHz, slow corner | -0.45 ns by the synthesis estimate, -2.09 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
 
 Layout of each block by `make pnr` at 96 MHz (target: every net routed, no
 router violation, setup and hold slack of 0 ns or more at both corners; each
@@ -191,7 +191,7 @@ routed netlist is proved equal to its RTL):
 | NLMS step control | 16,213 | 190,334 | 1.97 / 5.00 | 0.35 / 0.19 | 0 |
 | Transmitter | 34,065 | 494,310 | 0.91 / 2.81 | 0.35 / 0.19 | 0 |
 | Shaper | 29,599 | 440,083 | 0.80 / 2.74 | 0.36 / 0.18 | 0 |
-| Control unit, one pair | 31,076 | 426,988 | 1.36 / 2.99 | 0.38 / 0.18 | 0 |
+| Control unit, one pair | 31,247 | 426,634 | 1.70 / 3.16 | 0.40 / 0.18 | 0 |
 | Decision unit | 51,079 | 720,589 | 1.23 / 2.92 | 0.37 / 0.15 | 0 |
 | Echo canceller, `LANES` 2, 4 macros | 17,699 | 437,300 | 2.33 / 3.45 | 0.35 / 0.13 | 0 |
 | Receive unit | 50,855 | 630,386 | 1.24 / 2.94 | 0.20 / 0.16 | 0 |
@@ -201,7 +201,7 @@ or -0.3 ns (outputs). The control unit was laid out from the present
 design. The RTL of the other blocks has not changed since their layout.
 Each routed netlist was proved equal to its RTL.
 `make gls` passed its reset check and the two tests on the full netlist
-of the present design (1,169,504 cells), without timing.
+of the present design (1,169,262 cells), without timing.
 
 ## Layout of the repository
 
