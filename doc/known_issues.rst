@@ -193,21 +193,21 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           -27.7 to -35.0 dB, where the code
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
-``make ci`` in about half an    51 minutes (3,077 s) on 8 Measured by ``.ci/run`` on a clean
+``make ci`` in about half an    23 minutes (1,368 s) on 8 Measured by ``.ci/run`` on a clean
 hour                            cores, on the present     clone with the steps side by side
-                                design; 35 minutes (2,098 and nothing else running: ``test``
-                                s) on the previous        took 3,037 s, ``coverage`` 2,805 s,
-                                revision                  ``mutants`` 2,410 s and ``formal``
-                                                          1,985 s of it. A run on an earlier
-                                                          commit of the same design took 49
-                                                          minutes (2,962 s) with a gate-level
-                                                          run beside it at its start, so the
-                                                          figure moves by minutes between
-                                                          runs. The new tests add nine test
-                                                          runs and three coverage runs of a
-                                                          few seconds to minutes each, which
-                                                          does not account for the whole
-                                                          difference. On 2 cores CI's 2-hour
+                                design; 51 to 57 minutes  and a single coverage build beside
+                                on the previous revision  it for its first minutes: ``test``
+                                                          took 1,347 s, ``mutants`` 996 s,
+                                                          ``coverage`` 925 s and ``formal``
+                                                          471 s of it. The same checks, with
+                                                          three test runs fewer, took 51
+                                                          minutes (3,077 s) on a clean clone
+                                                          and 57 minutes (3,430 s) in CI's
+                                                          landing run of the previous
+                                                          revision, so the time depends on
+                                                          the machine more than on the
+                                                          design, and the aim is not met
+                                                          reliably. On 2 cores CI's 2-hour
                                                           limit is at risk.
 =============================== ========================= ===================================
 

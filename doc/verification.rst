@@ -1760,17 +1760,18 @@ Back to back      ``b2b_startup``, which alone reaches the export           The 
 The figures below were measured by the coverage step of ``make ci``,
 run through ``.ci/run`` on eight cores beside the other long steps, as CI
 runs it. The builds and runs wait for their slots in the shared pool, so
-each row shows the time from its start to its end, not the processor time
-it used. The whole step took 2,670 s.
+each row shows the time from the first run's start to the last run's end,
+not the processor time it used. The builds are not timed one by one. The
+whole step took 925 s.
 
-================= ============== ========================== ===============
-Testbench         Build          Runs                       Run time
-================= ============== ========================== ===============
-Top level         1,690 s        36, all passed             797 s
-Echo canceller    1,721 s        4, all passed              559 s
-Viterbi decoder   1,653 s        6, all passed              619 s
-Back to back      984 s          1, passed                  1,682 s
-================= ============== ========================== ===============
+================= ========================== ===============
+Testbench         Runs                       Run time
+================= ========================== ===============
+Top level         37, all passed             641 s
+Echo canceller    4, all passed              413 s
+Viterbi decoder   6, all passed              206 s
+Back to back      1, passed                  409 s
+================= ========================== ===============
 
 With ``b2b_startup`` in the set every cover point of the test plan is hit.
 
@@ -1782,11 +1783,11 @@ Figure                 Result                                Target   Measured b
 ====================== ===================================== ======== =================
 Lines of the RTL       98.2 % (1,147 of 1,168)               90 %     ``make coverage``
 Branches of the RTL    99.0 % (1,037 of 1,048)               90 %     ``make coverage``
-Cover points           102 of 102 hit                        all hit  ``make coverage``
+Cover points           103 of 103 hit                        all hit  ``make coverage``
 ====================== ===================================== ======== =================
 
 Counted per instance, as ``verilator_coverage`` counts, the figures are
-95.3 % of lines and 95.3 % of branches. The exclusions remove 14 points.
+95.5 % of lines and 96.0 % of branches. The exclusions remove 14 points.
 The missed lines and branches lie mostly in the export receiver and the
 sequencer's export states, which need a far end, and in the saturation arms
 of the receiver, the equalizers and the timing loop. The report lists each
