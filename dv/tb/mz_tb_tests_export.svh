@@ -276,20 +276,8 @@ class mz_tb_seq_export_timeout extends mz_tb_seq_test;
   // Read at a slot against the plan
   task expect_at(mz_tb_export_case c, longint unsigned frame, int slot, int unsigned offset,
                  logic [31:0] expected, logic [31:0] mask, string what);
-    logic [31:0] data;
-    bit err;
-    read_in(frame, slot, pair_addr(c.pair, offset), data, err, what);
-    check(!err && (data & mask) == (expected & mask), $sformatf(
-          "%s: %s reads 0x%08h in frame %0d slot %0d, expected 0x%08h under 0x%08h (%s)",
-          c.label(),
-          what,
-          data,
-          frame,
-          slot,
-          expected,
-          mask,
-          c.plan
-          ));
+    read_expect_at(frame, slot, pair_addr(c.pair, offset), expected, mask, $sformatf(
+                   "%s: %s (%s)", c.label(), what, c.plan));
   endtask
 
   // Check IRQ_STATUS in slot 0 and irq_o in slots 0 and 1
