@@ -675,6 +675,14 @@ Test                         What it checks                                     
                              slot, a receive rate committed at an index 40 symbols      ``COMMIT_AT_INDEX``
                              ahead, ``STATUS.RX_BITS`` and the pending flag before and
                              after it, and the index read as zero outside DATA.
+``mon_growth_hold``          One pair in manual DATA on its own echo. Data mode ends by Growth monitor held outside data mode
+                             a commit of DUPLEX_TRAIN, by a commit of DFE_EXPORT and by and cleared at receive DATA symbol 0,
+                             the loss detector with ``SEQ_LOS_METRIC`` at zero, and     data mode ended without a pair reset
+                             starts again after breaks of one and six frames.
+                             ``MON_PM_GROWTH`` is read early and late in the frames
+                             around each change. It must hold the nonzero value of the
+                             last data frame, read zero after the first update of a new
+                             run and then the growth of symbol 0 from zero.
 ============================ ========================================================== ========================================
 
 Note that an extra DAC strobe that is not balanced by a missing one moves the

@@ -32,5 +32,6 @@ package mz_tb_pkg;
   `include "mz_tb_tests_export.svh"
   `include "mz_tb_tests_manual.svh"
   `include "mz_tb_tests_ctl.svh"
+  `include "mz_tb_tests_growth.svh"
   `include "mz_tb_tests.svh"
 endpackage

@@ -45,6 +45,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_rx_export_search rx_export_search;
   mz_tb_rx_overrun_timing rx_overrun_timing;
   mz_tb_rx_payload_reset rx_payload_reset;
+  mz_tb_mon_growth_hold mon_growth_hold;
 
   case (name)
     "tx_pam_all": begin
@@ -236,6 +237,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "rx_payload_reset": begin
       rx_payload_reset = new(env);
       return rx_payload_reset;
+    end
+    "mon_growth_hold": begin
+      mon_growth_hold = new(env);
+      return mon_growth_hold;
     end
     default: return null;
   endcase
