@@ -259,7 +259,10 @@ frame. From then on the model forms e(n) with its own slicer and hands it,
 with the filtered symbols, to the echo canceller's model, so the decision
 deltas of pass n + 1 use e(n). The model applies the equalizer and feedback
 updates with e(n - 1) at the start of the call for n, so its taps after that
-call are the ones that form z(n) and y(n).
+call are the ones that form z(n) and y(n). The feedback update takes the
+``RX_DFE_CTRL.MU_SHIFT`` that the model kept with e(n - 1) in the call for
+n - 1, the mu_b in force in frame n - 1, so a commit at the boundary before
+frame n first changes the update of frame n + 1.
 
 The scoreboard reads these further wires of ``mz_pair`` and the ports:
 

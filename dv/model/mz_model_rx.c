@@ -74,6 +74,7 @@ typedef struct {
   int y_last;
   int a_last;
   int e_last;
+  int dfe_mu_last;
   int ffe_adapt;
   int dfe_adapt;
   int rx_data;
@@ -194,12 +195,13 @@ static void rxd_ffe_update(rxd_model *r, const rxd_config *c) {
   }
 }
 
-/* Sign LMS of the feedback taps with e(n - 1) and a(n - 1 - k) */
-static void rxd_dfe_update(rxd_model *r, const rxd_config *c) {
+/* Sign LMS of the feedback taps with e(n - 1) and a(n - 1 - k), and the
+   mu_b in force in frame n - 1, the frame of e(n - 1) */
+static void rxd_dfe_update(rxd_model *r) {
   int64_t step = mz_model_asr64(
       (int64_t)r->e_last * (1 << RXD_DFE_STEP_SCALE) +
-          ((int64_t)1 << (c->dfe_mu - 1)),
-      c->dfe_mu);
+          ((int64_t)1 << (r->dfe_mu_last - 1)),
+      r->dfe_mu_last);
   int k;
 
   for (k = 1; k <= PRE_TAPS; k++) {
@@ -450,7 +452,7 @@ void mz_model_rxd_symbol(int pair, int ffe_on, int snap_ffe, int snap_dfe,
 
   /* Updates with e(n - 1), written in slots 0 to 10 of frame n */
   if (r->ffe_adapt && !snap_ffe) rxd_ffe_update(r, c);
-  if (r->dfe_adapt && !snap_dfe) rxd_dfe_update(r, c);
+  if (r->dfe_adapt && !snap_dfe) rxd_dfe_update(r);
 
   /* Shift in residual_0(n) and residual_1(n) */
   memmove(&r->res0[1], &r->res0[0], (RXD_HISTORY - 1) * sizeof(r->res0[0]));
@@ -503,6 +505,7 @@ void mz_model_rxd_symbol(int pair, int ffe_on, int snap_ffe, int snap_dfe,
   r->ffe_adapt = rxd_state_adapts_ffe(state) && ffe_on && !guard;
   r->dfe_adapt = rxd_state_adapts_dfe(state) && ffe_on && !guard && !data_mode;
   r->e_last = *e;
+  r->dfe_mu_last = c->dfe_mu;
   r->y_last = *y;
   r->a_last = *a;
   r->prev_state = state;

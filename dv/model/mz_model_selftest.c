@@ -3268,6 +3268,80 @@ static void test_rx_updates(void) {
   check("deframer in SEARCH after the reset", mz_model_rxd_export_status(0), 0);
 }
 
+/* Commits of RX_DFE_CTRL.MU_SHIFT while the feedback equalizer adapts. The
+   testbench sets mu_b at the frame boundary, after the call of frame n and
+   before the call of frame n + 1, whose update with e(n) must still take
+   the mu_b of frame n. Each update is checked from the taps before the call. */
+static void test_rx_dfe_mu_commit(void) {
+  static const int jumps[] = {6, 20, 6, 20, 13, 6, 19, 20, 7, 20, 6, 11};
+  int dec[65];
+  int before[64];
+  int e_last = 0;
+  int mu_last = 0;
+  int adapt_last = 0;
+  int bad = 0;
+  int bad_at_commit = 0;
+  int telling = 0;
+  int moved = 0;
+  int n;
+  int k;
+
+  group("feedback update with e(n) takes the mu_b of frame n across commits");
+  mz_model_init(4);
+  memset(dec, 0, sizeof(dec));
+  mz_model_rxd_enable(0, 1);
+  mz_model_rxd_set_ffe(0, 10, FFE_REF_ONE, 24);
+
+  for (n = 0; n < 240; n++) {
+    /* mu_b in force in frame n: a jump every third frame, then a random
+       value every frame */
+    int mu = n < 120 ? jumps[(n / 3) % 12] : 6 + (int)(lcg_next() % 15);
+    int state = n < 3 ? ST_IDLE : ST_DUPLEX_TRAIN;
+    int d1 = (int)(lcg_next() % 30000) - 15000;
+    int d0 = (int)(lcg_next() % 30000) - 15000;
+    rxd_out d;
+    int64_t step;
+    int wrong = 0;
+
+    mz_model_rxd_set_dfe(0, mu);
+    for (k = 1; k <= 64; k++) before[k - 1] = mz_model_rxd_dfe(0, k);
+    send(0, n < 4 ? ST_IDLE : ST_DUPLEX_TRAIN, 5, 0, 0, 0, 0);
+    receive(0, state, d1, d0, 1, 0, 0, 0);
+    d = decide(0, 1, 0, 0, 5);
+
+    if (adapt_last) {
+      step = floor_shift((int64_t)e_last * 32 + ((int64_t)1 << (mu_last - 1)),
+                         mu_last);
+      if (mu != mu_last &&
+          step != floor_shift((int64_t)e_last * 32 + ((int64_t)1 << (mu - 1)),
+                              mu)) {
+        telling++;
+      }
+      for (k = 1; k <= 64; k++) {
+        int want = (int)clamp(before[k - 1] + (dec[k] == RX_HALF ? step : -step),
+                              -(1 << 23), (1 << 23) - 1);
+        if (mz_model_rxd_dfe(0, k) != want) wrong = 1;
+        if (want != 0) moved = 1;
+      }
+    }
+    bad += wrong;
+    if (mu != mu_last) bad_at_commit += wrong;
+
+    memmove(&dec[1], &dec[0], 64 * sizeof(int));
+    dec[0] = d.a;
+    e_last = d.e;
+    mu_last = mu;
+    adapt_last = state == ST_DUPLEX_TRAIN;
+  }
+  printf("  %d commits whose two steps differ\n", telling);
+  check("commits with a different step for the two values of mu_b",
+        telling >= 60, 1);
+  check("the feedback equalizer adapted", moved, 1);
+  check("updates in frames after a commit take the mu_b of frame n",
+        bad_at_commit, 0);
+  check("feedback taps after each update", bad, 0);
+}
+
 static void test_rx_dfe_converges(void) {
   link l;
   int n;
@@ -3788,6 +3862,7 @@ int main(void) {
   test_rx_slicers();
   test_rx_timing();
   test_rx_updates();
+  test_rx_dfe_mu_commit();
   test_rx_dfe_converges();
   test_rx_deframer();
   test_rx_marker_errors();
