@@ -494,6 +494,18 @@ Test                         What it checks                                     
                              with an FFE and a DFE read issued right after the request,
                              reads in a random slot of the held frame and reads after
                              the release, each against the model's taps.
+``rx_dfe_mu_commit``         All four pairs through ECHO_TRAIN into FAR_TRAIN, with the Feedback update of frame n + 1 with the
+                             equalizer started after 64 symbols, then 12 commits of     mu_b of frame n across ``RX_DFE_CTRL``
+                             ``RX_DFE_CTRL.MU_SHIFT`` at frame boundaries while the     commits
+                             feedback equalizer adapts: jumps between 6 and 20 (the
+                             other way round on the odd pairs) and random values, three
+                             times at two consecutive boundaries, once with the move to
+                             DUPLEX_TRAIN. After each commit every feedback tap of
+                             every pair is read through the DFE window from slot 11 of
+                             the next frame on (one tap per pair between two
+                             consecutive commits), against the model's taps. Fails
+                             unless every read is compared and at least half of the
+                             pair commits change the step of the frame after them.
 ``rx_ffe_rounding``          All four pairs in manual DATA with ``RX_GAIN`` 4, the echo Rounding of z(n) at the half
                              canceller frozen at zero and ``RX_FFE_REF`` 0x2FFFFF, so
                              that the equalizer sum lies one LSB below the rounding

@@ -25,6 +25,7 @@ package mz_tb_pkg;
   `include "mz_tb_tests_ec.svh"
   `include "mz_tb_tests_rxd.svh"
   `include "mz_tb_tests_rxd_edges.svh"
+  `include "mz_tb_tests_dfe_mu.svh"
   `include "mz_tb_tests_rx_fifo.svh"
   `include "mz_tb_tests_ref.svh"
   `include "mz_tb_tests_seq.svh"

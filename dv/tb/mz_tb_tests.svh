@@ -46,6 +46,7 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
   mz_tb_rx_overrun_timing rx_overrun_timing;
   mz_tb_rx_payload_reset rx_payload_reset;
   mz_tb_mon_growth_hold mon_growth_hold;
+  mz_tb_rx_dfe_mu_commit rx_dfe_mu_commit;
 
   case (name)
     "tx_pam_all": begin
@@ -241,6 +242,10 @@ function automatic mz_tb_test mz_tb_make_test(string name, mz_tb_env env);
     "mon_growth_hold": begin
       mon_growth_hold = new(env);
       return mon_growth_hold;
+    end
+    "rx_dfe_mu_commit": begin
+      rx_dfe_mu_commit = new(env);
+      return rx_dfe_mu_commit;
     end
     default: return null;
   endcase
