@@ -711,6 +711,19 @@ Top-level testbench
 - The transmitter checker's assertions on the acknowledge pulse, the export
   bank load and the deframer write see real cases only in the back-to-back
   startup tests.
+- The model makes the equalizer update with e(n) using the
+  ``RX_FFE_CTRL.MU_SHIFT`` committed at the boundary after frame n, where the
+  receiver specification takes the value that stands in slot 47 of frame n.
+  No test commits a new mu_f while the equalizer adapts, so no run shows the
+  difference, and a design fault of that kind would pass. The feedback step
+  had the same fault in the model, now mended and tested by
+  ``rx_dfe_mu_commit``.
+- No test commits a change of these settings while the loop that uses them
+  runs: ``RX_FFE_CTRL.REF_TAP`` and ``RX_FFE_REF``, ``RX_TIMING``, the NLMS
+  settings while updates are written, ``EC_CTRL.FREEZE``,
+  ``RX_FFE_CTRL.START`` and ``SEQ_GUARD`` near the symbol that uses them.
+  ``RX_DC`` is never written, so only its reset value is exercised. The model
+  takes each of them in the frame that the specification gives.
 - The trellis decoder's unit tests see a wrong start metric only at
   14,304 or below (``vit_start``). A value above it changed no output in
   the searches, so it can be found only by reading the path metrics, which
@@ -885,6 +898,15 @@ Readings of the specification taken by the model
 - The export bank load at the boundary into DFE_EXPORT takes the feedback
   taps before the update with the last DUPLEX_TRAIN error.
 - The floating-point model leaves out snapshots.
+- The model clears ``MON_PM_GROWTH`` at receive DATA symbol 0, the symbol
+  after the far end's marker. The startup specification also counts the
+  marker frame as a frame in data mode, because ``RX_DATA`` reads set from
+  its slot 42, and the design takes that reading and clears the average one
+  frame earlier. The two differ only for a read between slot 45 of the
+  marker frame and slot 44 of the next after an earlier run of data mode,
+  which no test makes, since only the back-to-back tests send a marker. The
+  model also clears the average at the wrap of the receive DATA index to
+  zero, which no run reaches.
 - A commit with ``MODE.MANUAL`` set that keeps the pair's state restarts
   neither ``SEQ_COUNT`` nor the quiet count. ``seq_manual_segment`` checks
   ``SEQ_COUNT`` on this reading, and ``seq_silence_stop`` stops checking

@@ -1584,7 +1584,7 @@ These are deliberate test bugs, never applied to the product. A row is killed
 when its test fails, including by the cycle watchdog. A build error or a
 wall-clock time-out is not a kill.
 
-The 30 rows were drawn with ``shuf`` by ``mz_mutants.py draw`` from the RTL
+The first 30 rows were drawn with ``shuf`` by ``mz_mutants.py draw`` from the RTL
 of each unit whose tests pass, and the script picks each fault from its fixed
 list of operators. Half of the rows are in control logic. The table only
 grows, and a row leaves it only if it does not build or its line is gone. The
@@ -1604,6 +1604,26 @@ The receiver front end is left out because m021 and m022 already sample it.
 A draw gives all its rows one test, so the test of each of these rows was
 chosen from its line before the table was committed, as a passing top-level
 test that reaches the line.
+
+Rows m031 and m032 were not drawn. They are one-line faults found outside
+the draw that passed every test of ``make ci``, and each names the test
+written to catch it:
+
+====== ============================================ ===========================
+Row    Fault                                        Test that kills it
+====== ============================================ ===========================
+m031   Feedback step register loaded in every       ``rx_dfe_mu_commit``
+       cycle but the one after the decision, so
+       the update of frame n + 1 takes the mu_b of
+       frame n + 1
+m032   Growth average loaded outside data mode      ``mon_growth_hold``
+       and held in a data frame without a growth,
+       so it falls to zero after data mode ends
+       and a new run can start from the old value
+====== ============================================ ===========================
+
+Because they were picked for having passed, these two rows are kept out of
+any reading of the table as a sample of the design's faults.
 
 A mutant that survives its test either gets a test that kills it or is proved
 equivalent. Six rows first named a test that could not reach their line or
