@@ -27,7 +27,7 @@ localparam bit DFE_MU_BACK_TO_BACK[12] = '{0, 0, 1, 0, 0, 0, 1, 0, 0, 1, 0, 0};
 class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
   int mu_now[TB_PAIRS];
   longint unsigned commits;
-  longint unsigned telling;
+  longint unsigned changed_steps;
   longint unsigned tap_reads;
   longint unsigned pair_reads[TB_PAIRS];
   longint unsigned late_reads;
@@ -43,7 +43,8 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     return int'((longint'(e) * 32 + (longint'(1) << (mu - 1))) >>> mu);
   endfunction
 
-  // Value of a step for a pair, always a change
+  // Pick a step's value for a pair. A random pick never repeats the value in
+  // force, but a fixed value after a random one can.
   function int planned_mu(int step, int p);
     int mu = DFE_MU_PLAN[step];
     if (mu == 0) begin
@@ -63,7 +64,7 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     slot  = env.slot_of(req.done_cycle);
   endtask
 
-  // Staged value on every pair
+  // Stage a value on every pair
   task stage_mu(int mu[TB_PAIRS], output int first_slot);
     longint unsigned f;
     int s;
@@ -73,20 +74,22 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     end
   endtask
 
-  // A commit on every pair, all in one frame; returns that frame
+  // Commit every pair in one frame and return that frame
   task commit_all(int step, output longint unsigned frame, output int last_slot);
     longint unsigned f;
     for (int p = 0; p < TB_PAIRS; p++) begin
       xfer_now(1, pair_addr(p, REG_PAIR_CMD), 1 << CMD_COMMIT, f, last_slot);
       if (p == 0) frame = f;
-      if (f != frame) tb_error($sformatf(
-            "testbench: step %0d, commit of pair %0d in frame %0d, not %0d", step, p, f, frame));
+      if (f != frame)
+        tb_error($sformatf(
+                 "testbench: step %0d, commit of pair %0d in frame %0d, not %0d", step, p, f, frame
+                 ));
     end
     commits++;
   endtask
 
   // Read one feedback tap so that the read completes in a checked slot, 11
-  // to 47, of the frame
+  // to 47
   task read_tap(int p, int tap);
     logic [31:0] data;
     longint unsigned frame;
@@ -100,7 +103,7 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     pair_reads[p]++;
   endtask
 
-  // Every tap of every pair in a random order
+  // Read every tap of every pair in a random order
   task read_all_taps();
     int taps[DFE_TAPS];
     foreach (taps[k]) taps[k] = k + 1;
@@ -110,15 +113,15 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     end
   endtask
 
-  // The step of the frame after a commit in frame m: e(m) with the mu_b of
-  // frame m, which a step taken with the new value would miss
-  function void count_telling(int old_mu[TB_PAIRS]);
+  // Count the pairs whose step after a commit in frame m, e(m) with the mu_b
+  // of frame m, differs from a step with the new value
+  function void count_changed_steps(int old_mu[TB_PAIRS]);
     for (int p = 0; p < TB_PAIRS; p++) begin
       int e = env.pairs[p].rxd.e;
       if (mz_model_seq_status(p) [SEQ_FFE_ON] != 1) begin
         tb_error($sformatf("pair %0d: equalizer not started at a commit", p));
       end
-      if (dfe_step(e, old_mu[p]) != dfe_step(e, mu_now[p])) telling++;
+      if (dfe_step(e, old_mu[p]) != dfe_step(e, mu_now[p])) changed_steps++;
     end
   endfunction
 
@@ -127,11 +130,13 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     longint unsigned skipped[TB_PAIRS];
     longint unsigned frame;
     longint unsigned last_frame;
-    bit now;
+    bit back_to_back;
     int mu[TB_PAIRS];
     int old_mu[TB_PAIRS];
     int moved;
+    longint unsigned planned_reads;
 
+    // Start the equalizer 64 symbols into FAR_TRAIN
     ec_start("short");
     for (int p = 0; p < TB_PAIRS; p++) begin
       configure(p, 'h2000);
@@ -143,6 +148,8 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     frames(DFE_MU_ECHO);
     enter_all(ST_FAR_TRAIN);
     frames(DFE_MU_FFE_START + DFE_MU_SETTLE);
+
+    // Check that the equalizer runs before the first commit
     for (int p = 0; p < TB_PAIRS; p++) begin
       check(mz_model_seq_status(p) [SEQ_FFE_ON] == 1, $sformatf(
             "pair %0d: the equalizer has not started", p));
@@ -163,26 +170,38 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
       // Stage and commit in one frame: in an early random slot, or back to
       // back in the frame right after the last commit, around a read of
       // each pair in that frame
-      now = i > 0 && DFE_MU_BACK_TO_BACK[i-1];
+      back_to_back = i > 0 && DFE_MU_BACK_TO_BACK[i-1];
       if (duplex) for (int p = 0; p < TB_PAIRS; p++) set_mode(p, ST_DUPLEX_TRAIN);
-      if (!now) to_slot(urand_range(0, DFE_MU_COMMIT_LAST));
+      if (!back_to_back) to_slot(urand_range(0, DFE_MU_COMMIT_LAST));
       stage_mu(mu, first_slot);
-      if (now) for (int p = 0; p < TB_PAIRS; p++) read_tap(p, urand_range(1, DFE_TAPS));
+      if (back_to_back) for (int p = 0; p < TB_PAIRS; p++) read_tap(p, urand_range(1, DFE_TAPS));
       commit_all(i, frame, last_slot);
       tb_info($sformatf(
               "step %0d: MU_SHIFT %0d %0d %0d %0d staged from slot %0d, committed in frame %0d up to slot %0d%s",
-              i, mu[0], mu[1], mu[2], mu[3], first_slot, frame, last_slot,
-              duplex ? " with DUPLEX_TRAIN" : ""));
-      if (now && frame != last_frame + 1) begin
-        tb_error($sformatf("testbench: step %0d committed in frame %0d, not right after frame %0d",
-                           i, frame, last_frame));
+              i,
+              mu[0],
+              mu[1],
+              mu[2],
+              mu[3],
+              first_slot,
+              frame,
+              last_slot,
+              duplex ? " with DUPLEX_TRAIN" : ""
+              ));
+      if (back_to_back && frame != last_frame + 1) begin
+        tb_error($sformatf(
+                 "testbench: step %0d committed in frame %0d, not right after frame %0d",
+                 i,
+                 frame,
+                 last_frame
+                 ));
       end
       last_frame = frame;
       mu_now = mu;
 
       // Frame m + 1, whose update takes e(m) with the mu_b of frame m
       while (env.frame <= frame) sync();
-      count_telling(old_mu);
+      count_changed_steps(old_mu);
       if (duplex) begin
         for (int p = 0; p < TB_PAIRS; p++) begin
           check(env.pairs[p].state_act == ST_DUPLEX_TRAIN, $sformatf(
@@ -195,17 +214,26 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     end
     frames(2);
 
+    // Check that every read was compared and the taps moved
     moved = 0;
     for (int p = 0; p < TB_PAIRS; p++) begin
       mz_tb_rxd_ref rxd = env.pairs[p].rxd;
       for (int k = 1; k <= DFE_TAPS; k++) if (mz_model_rxd_dfe(p, k) != 0) moved++;
       tb_info($sformatf(
               "pair %0d: %0d window reads checked and %0d skipped since the first commit, b_1 %0d",
-              p, rxd.reads_checked - checked[p], rxd.reads_skipped - skipped[p],
-              mz_model_rxd_dfe(p, 1)));
+              p,
+              rxd.reads_checked - checked[p],
+              rxd.reads_skipped - skipped[p],
+              mz_model_rxd_dfe(
+                  p, 1
+              )
+              ));
       check(rxd.reads_checked - checked[p] == pair_reads[p], $sformatf(
-            "pair %0d: %0d DFE window reads compared of %0d", p, rxd.reads_checked - checked[p],
-            pair_reads[p]));
+            "pair %0d: %0d DFE window reads compared of %0d",
+            p,
+            rxd.reads_checked - checked[p],
+            pair_reads[p]
+            ));
       check(rxd.reads_skipped == skipped[p], $sformatf(
             "pair %0d: %0d DFE window reads not compared", p, rxd.reads_skipped - skipped[p]));
       check(rxd.mismatches == 0, $sformatf(
@@ -213,13 +241,33 @@ class mz_tb_rx_dfe_mu_commit extends mz_tb_ec_test;
     end
     tb_info($sformatf(
             "%0d commits on %0d pairs, %0d of %0d pair commits with a step that the new mu_b changes, %0d tap reads",
-            commits, TB_PAIRS, telling, commits * TB_PAIRS, tap_reads));
+            commits,
+            TB_PAIRS,
+            changed_steps,
+            commits * TB_PAIRS,
+            tap_reads
+            ));
     check(late_reads == 0, $sformatf("testbench: %0d tap reads before slot 11", late_reads));
-    check(tap_reads >= (commits - 3) * TB_PAIRS * DFE_TAPS, $sformatf(
-          "testbench: only %0d tap reads", tap_reads));
-    check(telling >= commits * TB_PAIRS / 2, $sformatf(
-          "only %0d of %0d pair commits change the step of the frame after them", telling,
-          commits * TB_PAIRS));
-    check(moved >= TB_PAIRS * DFE_TAPS / 2, $sformatf("only %0d feedback taps away from zero", moved));
+    planned_reads = 0;
+    foreach (DFE_MU_PLAN[i]) begin
+      if (!DFE_MU_BACK_TO_BACK[i]) planned_reads += TB_PAIRS * DFE_TAPS;
+      if (i > 0 && DFE_MU_BACK_TO_BACK[i-1]) planned_reads += TB_PAIRS;
+    end
+    check(commits == $size(DFE_MU_PLAN) && tap_reads == planned_reads, $sformatf(
+          "testbench: %0d commits and %0d tap reads, planned %0d and %0d",
+          commits,
+          tap_reads,
+          $size(
+              DFE_MU_PLAN
+          ),
+          planned_reads
+          ));
+    check(changed_steps >= commits * TB_PAIRS / 2, $sformatf(
+          "only %0d of %0d pair commits change the step of the frame after them",
+          changed_steps,
+          commits * TB_PAIRS
+          ));
+    check(moved >= TB_PAIRS * DFE_TAPS / 2, $sformatf("only %0d feedback taps away from zero", moved
+          ));
   endtask
 endclass

@@ -7,6 +7,7 @@ localparam int GROWTH_LOS_LIMIT = 40;
 localparam int GROWTH_MODE_SLOT = 16;
 localparam int GROWTH_COMMIT_SLOT = 28;
 localparam int GROWTH_LATE_SLOT = 46;
+localparam int GROWTH_ED_SHIFT = 6;
 
 // One pair in manual DATA on its own echo leaves data mode without a pair
 // reset, by a commit of DUPLEX_TRAIN, by a commit of DFE_EXPORT and by the
@@ -16,6 +17,7 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
   int p;
   int shift;
   longint unsigned reads;
+  longint unsigned unchecked;
 
   function new(mz_tb_env env);
     super.new("mon_growth_hold", env);
@@ -62,8 +64,9 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
   task last_value(longint unsigned last, output logic [31:0] held);
     read_growth(last, GROWTH_LATE_SLOT, held);
     check_nonzero(last, held);
+    while (env.frame <= last) sync();
     check(env.pairs[p].rxd.rx_data != 0, $sformatf(
-          "testbench: pair %0d frame %0d is not in data mode", p, last - 1));
+          "testbench: pair %0d frame %0d is not in data mode", p, last));
   endtask
 
   // Reads early and late in the frames first to last, all giving the held
@@ -72,8 +75,10 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
                    int next_state = -1);
     for (longint unsigned f = first; f <= last; f++) begin
       expect_growth(f, urand_range(4, GROWTH_MODE_SLOT - 4), held, "held");
-      check(f == first || env.pairs[p].rxd.rx_data == 0, $sformatf(
-            "testbench: pair %0d frame %0d is in data mode", p, f - 1));
+      if (f > first) begin
+        check(env.pairs[p].rxd.rx_data == 0, $sformatf(
+              "testbench: pair %0d frame %0d is in data mode", p, f - 1));
+      end
       if (f == last && next_state >= 0) commit_in(f, next_state);
       expect_growth(f, urand_range(GROWTH_COMMIT_SLOT + 4, TB_SLOTS - 1), held, "held");
     end
@@ -97,6 +102,8 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
           "testbench: pair %0d frame %0d is not receive DATA symbol 0 with a growth", p, first));
     growth   = rxd.growth;
     expected = 32'((growth << 8) >> shift);
+    check(expected != 0, $sformatf(
+          "testbench: pair %0d growth %0d of symbol 0 gives a zero average", p, growth));
     expect_growth(first + 1, GROWTH_LATE_SLOT, expected, $sformatf(
                   "second data frame, growth %0d of symbol 0", growth));
   endtask
@@ -111,14 +118,15 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
     shift = urand_range(4, 8);
     ec_start("short");
     configure(p, 'h2000);
-    write_ok(pair_addr(p, REG_MON_CTRL), 32'(6 << 8 | shift));
+    write_ok(pair_addr(p, REG_MON_CTRL), 32'(GROWTH_ED_SHIFT << 8 | shift));
 
     // Count no symbol as lost until the sequencer runs in DATA. An energy
     // level of zero leaves the metric as the only way to a loss.
     write_ok(pair_addr(p, REG_SEQ_ED_LEVEL), 0);
     write_ok(pair_addr(p, REG_SEQ_LOS_METRIC), 32'h00FF_FFFF);
     set_rate(p, urand_range(3, 6), urand_range(3, 6));
-    checked = env.pairs[p].seq_reads_checked;
+    checked   = env.pairs[p].seq_reads_checked;
+    unchecked = env.regs.seq_reads_unchecked;
     tb_info($sformatf("pair %0d: MON_SHIFT %0d", p, shift));
 
     // Enter data mode from IDLE
@@ -187,11 +195,15 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
             reads,
             env.pairs[p].seq_reads_checked - checked
             ));
-    check(env.pairs[p].seq_reads_checked - checked >= reads, $sformatf(
+    check(env.pairs[p].seq_reads_checked - checked == reads, $sformatf(
           "pair %0d: only %0d of %0d MON_PM_GROWTH reads checked by the reference",
           p,
           env.pairs[p].seq_reads_checked - checked,
           reads
+          ));
+    check(env.regs.seq_reads_unchecked == unchecked, $sformatf(
+          "%0d sequencer and monitor reads left unchecked by the reference",
+          env.regs.seq_reads_unchecked - unchecked
           ));
     check(env.pairs[p].rxd.mismatches == 0, $sformatf(
           "pair %0d: %0d decision-side values differ from the model", p, env.pairs[p].rxd.mismatches
