@@ -718,6 +718,12 @@ Top-level testbench
   difference, and a design fault of that kind would pass. The feedback step
   had the same fault in the model, now mended and tested by
   ``rx_dfe_mu_commit``.
+- ``rx_dfe_mu_commit`` commits mu_b only in frames whose update is written.
+  A design that keeps the mu_b of the last written update across a skipped
+  one (a snapshot of the feedback equalizer or a guard) would pass it and
+  the model's self-test. Every new run of data mode in ``mon_growth_hold``
+  starts with a manual commit of DATA, so a growth clear at the entry into
+  DATA is not told apart from the clear at receive DATA symbol 0.
 - No test commits a change of these settings while the loop that uses them
   runs: ``RX_FFE_CTRL.REF_TAP`` and ``RX_FFE_REF``, ``RX_TIMING``, the NLMS
   settings while updates are written, ``EC_CTRL.FREEZE``,
