@@ -1706,13 +1706,13 @@ the same check when it was run by hand, but that planted fault is not
 recorded.
 
 One run of ``make ci`` on a clean checkout of the present design, through
-``.ci/run``, ran all 30 rows with the runner's proof limit of 1800 s. The
-runner reports 30 passed and 0 failed.
+``.ci/run``, ran all 32 rows with the runner's proof limit of 3,600 s. The
+runner reports 32 passed and 0 failed.
 
 ================================================ ===========================
 Result                                           Rows
 ================================================ ===========================
-Killed by the row's test                         24
+Killed by the row's test                         26
 Proved equivalent                                6 (m013, m017, m021, m022,
                                                  m024, m029)
 Survived or waived                               0

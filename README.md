@@ -171,11 +171,11 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Return to DATA after a pair reset at either end, restarted at once or 3,000 frames later, and after a one-way dropout of 1,000 frames, short loop, segment 2 of 4,096 symbols | both ends back in DATA with no FAIL, the other pairs in DATA throughout, every state and beat equal to the models | both ends back in DATA, the others undisturbed | `make test` (`b2b_los_*`, `b2b_dropout_*`) |
 | Marker with 16 and 17 bit errors | 16 found, the pair enters DATA when due; 17 missed, FAIL at the export timeout with its interrupt | as specified | `make test` (`b2b_marker_errors_*`) |
 | Data-mode slicer MSE against the floating-point model, decoded bits against the C decoder, short loop, 3 bits | model: within 0.02 dB, no beat wrong on 4 ends for seeds 1 to 8; design: within 0.01 dB and equal to the model's decoder on every compared pair, no payload beat wrong on any of the 8 pairs (3,404 beats each) | within 0.5 dB, equal, on every test loop | `make b2b-model`, `make test` (`b2b_data_short`) |
-| Test runs (top level, echo canceller and decoder units, back to back) | 205 passed, 0 failed, 7 runs of the 7 listed known failures, each failing only in its listed checks | all pass | `make test` (in `.ci/run`) |
+| Test runs (top level, echo canceller and decoder units, back to back) | 211 passed, 0 failed, 7 runs of the 7 listed known failures, each failing only in its listed checks | all pass | `make test` (in `.ci/run`) |
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
-| Mutants (30 rows) | 24 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutants (32 rows, 30 drawn at random and 2 faults that had passed every test) | 26 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 98.2 % line, 99.0 % branch, 103 of 103 cover points | 90 %, 90 %, every point | `make coverage` |
-| Duration of `make ci` through `.ci/run`, 8 cores | 23 min (1,368 s); 51 to 57 min on the previous revision, so not met reliably | about half an hour | `.ci/run` |
+| Duration of `make ci` through `.ci/run`, 8 cores | 25 min (1,476 s); 22 min in CI's landing run of the previous revision and 51 to 57 min on the one before, so not met reliably | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,180,327 cells, 21.61 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,957 cells, 2.79 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -0.45 ns by the synthesis estimate, -2.09 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
