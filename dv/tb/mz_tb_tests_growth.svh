@@ -32,18 +32,9 @@ class mz_tb_mon_growth_hold extends mz_tb_seq_test;
   endtask
 
   task expect_growth(longint unsigned frame, int slot, logic [31:0] expected, string what);
-    logic [31:0] value;
-    read_growth(frame, slot, value);
-    tb_info($sformatf("%s: MON_PM_GROWTH 0x%06h in frame %0d slot %0d", what, value, frame, slot));
-    check(value === expected, $sformatf(
-          "pair %0d %s: MON_PM_GROWTH 0x%06h in frame %0d slot %0d, expected 0x%06h",
-          p,
-          what,
-          value,
-          frame,
-          slot,
-          expected
-          ));
+    read_expect_at(frame, slot, pair_addr(p, REG_MON_PM_GROWTH), expected, '1, $sformatf(
+                   "pair %0d %s: MON_PM_GROWTH", p, what));
+    reads++;
   endtask
 
   // Manual state written and committed in a frame, in force from the next one
