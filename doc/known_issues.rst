@@ -712,9 +712,9 @@ Top-level testbench
   ``RX_FFE_CTRL.MU_SHIFT`` committed at the boundary after frame n, where the
   receiver specification takes the value that stands in slot 47 of frame n.
   No test commits a new mu_f while the equalizer adapts, so no run shows the
-  difference, and a design fault of that kind would pass. The feedback step
-  had the same fault in the model, now mended and tested by
-  ``rx_dfe_mu_commit``.
+  difference, and a design fault of that kind would pass. For the feedback
+  step the model takes the value of frame n, and ``rx_dfe_mu_commit`` tests
+  it.
 - ``rx_dfe_mu_commit`` commits mu_b only in frames whose update is written.
   A design that keeps the mu_b of the last written update across a skipped
   one (a snapshot of the feedback equalizer or a guard) would pass it and
