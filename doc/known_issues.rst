@@ -718,9 +718,15 @@ Top-level testbench
 - ``rx_dfe_mu_commit`` commits mu_b only in frames whose update is written.
   A design that keeps the mu_b of the last written update across a skipped
   one (a snapshot of the feedback equalizer or a guard) would pass it and
-  the model's self-test. Every new run of data mode in ``mon_growth_hold``
-  starts with a manual commit of DATA, so a growth clear at the entry into
-  DATA is not told apart from the clear at receive DATA symbol 0.
+  the model's self-test.
+- Every new run of data mode in ``mon_growth_hold`` starts with a manual
+  commit of DATA, so a growth clear at the entry into DATA is not told apart
+  from the clear in the first frame with ``RX_DATA`` set. No test reads
+  ``MON_PM_GROWTH`` around the far end's marker. The back-to-back tests,
+  which alone send a marker, print the monitor but do not compare it. A
+  design that cleared the average one frame after the marker's frame would
+  pass. The two differ only for a read from slot 45 of the marker's frame to
+  slot 44 of the next, after an earlier run of data mode.
 - No test commits a change of these settings while the loop that uses them
   runs: ``RX_FFE_CTRL.REF_TAP`` and ``RX_FFE_REF``, ``RX_TIMING``, the NLMS
   settings while updates are written, ``EC_CTRL.FREEZE``,
@@ -901,15 +907,6 @@ Readings of the specification taken by the model
 - The export bank load at the boundary into DFE_EXPORT takes the feedback
   taps before the update with the last DUPLEX_TRAIN error.
 - The floating-point model leaves out snapshots.
-- The model clears ``MON_PM_GROWTH`` at receive DATA symbol 0, the symbol
-  after the far end's marker. The startup specification also counts the
-  marker frame as a frame in data mode, because ``RX_DATA`` reads set from
-  its slot 42, and the design takes that reading and clears the average one
-  frame earlier. The two differ only for a read between slot 45 of the
-  marker frame and slot 44 of the next after an earlier run of data mode,
-  which no test makes, since only the back-to-back tests send a marker. The
-  model also clears the average at the wrap of the receive DATA index to
-  zero, which no run reaches.
 - A commit with ``MODE.MANUAL`` set that keeps the pair's state restarts
   neither ``SEQ_COUNT`` nor the quiet count. ``seq_manual_segment`` checks
   ``SEQ_COUNT`` on this reading, and ``seq_silence_stop`` stops checking

@@ -283,8 +283,9 @@ given in a frame counts as zero.
 
 ``MON_PM_GROWTH`` is a 24-bit leaky average of the growth of the best path
 metric (receiver specification) in units of 2^-8, updated as
-A + ((growth x 2^8 - A) >> ``MON_SHIFT``) in data mode and cleared at
-receive DATA symbol 0. The decision unit gives the growth of symbol n in
+A + ((growth x 2^8 - A) >> ``MON_SHIFT``) in data mode and cleared in the
+first frame in data mode, which after the far end's marker is the marker's
+own frame. The decision unit gives the growth of symbol n in
 slot 45 of frame n, after the update of that frame, so the update in frame n
 takes the growth of symbol n - 1. A frame counts as in data mode when
 ``RX_DATA`` is set in slot 44. In the first such frame no growth has been

@@ -307,7 +307,7 @@ the call, in slot order with the reads and the export bus, if it completes
 in or after the slot of the tap's update.
 
 The sequencer model takes the decision model's results of symbol n at the
-boundary that ends frame n: e(n), the data mode and its first symbol, the
+boundary that ends frame n: e(n), the data mode of the symbol, the
 flags ``HOLD_FAR``, ``FAR_ACK`` and ``FAR_MARKER``, and the growth of symbol
 n - 1, which the growth monitor uses in frame n. ``ACK_SENT`` comes from the
 transmitter model, set at the end of the frame that sent the last symbol of
@@ -691,9 +691,9 @@ Test                         What it checks                                     
                              ahead, ``STATUS.RX_BITS`` and the pending flag before and
                              after it, and the index read as zero outside DATA.
 ``mon_growth_hold``          One pair in manual DATA on its own echo. Data mode ends by Growth monitor held outside data mode
-                             a commit of DUPLEX_TRAIN, by a commit of DFE_EXPORT and by and cleared at receive DATA symbol 0,
-                             the loss detector with ``SEQ_LOS_METRIC`` at zero, and     data mode ended without a pair reset
-                             starts again after breaks of one and six frames.
+                             a commit of DUPLEX_TRAIN, by a commit of DFE_EXPORT and by and cleared in the first frame of a
+                             the loss detector with ``SEQ_LOS_METRIC`` at zero, and     manual DATA run, after data mode ended
+                             starts again after breaks of one and six frames.           without a pair reset
                              ``MON_PM_GROWTH`` is read early and late in the frames
                              around each change. It must hold the nonzero value of the
                              last data frame, read zero after the first update of a new

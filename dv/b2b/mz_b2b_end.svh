@@ -475,9 +475,8 @@ class mz_b2b_end;
     // The growth monitor of frame n takes the growth of symbol n - 1, which
     // the decision unit gives after the update of its own frame
     mz_model_seq_symbol(model_pair, chip, 0, 0, -1, model_dg[0], model_res[0], model_e_fixed,
-                        last_growth_valid, last_growth, int'(index == 0), int'(index >= 0), exp & 1,
-                        (exp >> 1) & 1, (exp >> 2) & 1, int'(ack_sent), model_tx_data, next_state,
-                        events);
+                        last_growth_valid, last_growth, int'(index >= 0), exp & 1, (exp >> 1) & 1,
+                        (exp >> 2) & 1, int'(ack_sent), model_tx_data, next_state, events);
     growth_valid = mz_model_rxd_growth(model_pair, growth);
     last_growth_valid = growth_valid;
     last_growth = growth;

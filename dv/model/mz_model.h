@@ -284,11 +284,14 @@ void mz_model_vit_ties(int pair, int *acs_ties, int *best_ties);
  *                which the decision unit gives after the update of frame n - 1.
  *                The caller keeps it for one frame. It is ignored in the
  *                first data-mode frame and outside data mode.
- *   rx_first     1 if symbol n is receive DATA symbol 0
  *   rx_data      1 if the receiver is in data mode for symbol n
  *   hold_far, far_ack, far_marker, ack_sent  EXPORT_STATUS flags after
  *                symbol n
  *   tx_data      1 if the transmitter sent a DATA symbol in frame n
+ * Frame n counts as in data mode for the growth monitor when rx_data is
+ * set, or when far_marker is set in DFE_EXPORT or SWITCHOVER (RX_DATA reads
+ * set from slot 42 of the marker's frame). The first such frame clears
+ * MON_PM_GROWTH.
  * Outputs: the state of frame n + 1 and the events of this boundary
  * (MZ_MODEL_SEQ_*). The monitors hold their values after the update at the
  * end of slot 44 of frame n; SEQ_STATUS (ENERGY from those monitors) and
@@ -309,10 +312,10 @@ void mz_model_seq_set(int pair, int offset, unsigned value);
 int mz_model_seq_guard(int pair);
 void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
                          int forced, int dg0, int res0, int e,
-                         int growth_valid, int growth, int rx_first,
-                         int rx_data, int hold_far, int far_ack,
-                         int far_marker, int ack_sent, int tx_data,
-                         int *next_state, int *events);
+                         int growth_valid, int growth, int rx_data,
+                         int hold_far, int far_ack, int far_marker,
+                         int ack_sent, int tx_data, int *next_state,
+                         int *events);
 int mz_model_seq_status(int pair);
 int mz_model_seq_count(int pair);
 int mz_model_seq_monitor(int pair, int which);

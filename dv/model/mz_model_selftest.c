@@ -2119,7 +2119,7 @@ static void test_decoder(void) {
 
 static int seq_step(int pair, int role, int dg0, int res0, int e, int *events) {
   int next;
-  mz_model_seq_symbol(pair, role, 0, 0, -1, dg0, res0, e, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(pair, role, 0, 0, -1, dg0, res0, e, 0, 0, 0, 0, 0, 0,
                       0, 0, &next, events);
   return next;
 }
@@ -2228,16 +2228,16 @@ static void test_sequencer(void) {
   check("DFE_EXPORT after the MSE check", next, ST_DFE_EXPORT);
   check("export entry event", events, MZ_MODEL_SEQ_EXPORT_ENTRY);
   check("segment 6 in DFE_EXPORT", mz_model_seq_status(1) & 0xF, 6);
-  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       &next, &events);
   check("DFE_EXPORT without the far end's frame", next, ST_DFE_EXPORT);
   check("segment 6 while DFE_EXPORT waits", mz_model_seq_status(1) & 0xF, 6);
 
   /* Take the handshake and the switch-over, then lose the signal */
-  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 1, 0,
+  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 1, 0, 1, 1, 0,
                       &next, &events);
   check("marker counts as the acknowledge", next, ST_SWITCHOVER);
-  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 1, 1, 1, 0, 1, 1, 1,
+  mz_model_seq_symbol(1, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 1, 1, 0, 1, 1, 1,
                       &next, &events);
   check("DATA once both ends send and receive DATA", next, ST_DATA);
   check("segment 7 in DATA", mz_model_seq_status(1) & 0xF, 7);
@@ -2390,7 +2390,7 @@ static void test_sequencer(void) {
   seq_run(3, MASTER, ST_ECHO_TRAIN, 0, 100, &next, &events);
   seq_run_answered(3, MASTER, ST_DUPLEX_TRAIN, SEQ_SHORT_SEG5, 0, &next, &events);
   check("MSE check passes at zero error", next, ST_DFE_EXPORT);
-  mz_model_seq_symbol(3, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 1, 0,
+  mz_model_seq_symbol(3, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, 1, 1, 0, 1, 0,
                       &next, &events);
   check("SWITCHOVER on HOLD_FAR, FAR_ACK and ACK_SENT", next, ST_SWITCHOVER);
   frames = 1 + seq_run(3, MASTER, ST_SWITCHOVER, 0, 100, &next, &events);
@@ -2400,26 +2400,26 @@ static void test_sequencer(void) {
 
   /* Manual states: forced state, no transitions, guard kept, segment 0 */
   mz_model_pair_reset(2);
-  mz_model_seq_symbol(2, MASTER, 0, 1, ST_ECHO_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, MASTER, 0, 1, ST_ECHO_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0,
                       0, 0, 0, &next, &events);
   check("manual commit forces the state", next, ST_ECHO_TRAIN);
   check("segment 0 in manual mode", mz_model_seq_status(2) & 0xF, 0);
   check("guard in manual ECHO_TRAIN", mz_model_seq_guard(2), 1);
   for (frames = 0; frames < 50; frames++) {
-    mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                         &next, &events);
   }
   check("manual ECHO_TRAIN holds past its segment length", next, ST_ECHO_TRAIN);
   check("SEQ_COUNT runs in manual mode", mz_model_seq_count(2), 50);
   check("guard ends after SEQ_GUARD symbols", mz_model_seq_guard(2), 0);
-  mz_model_seq_symbol(2, MASTER, 1, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, MASTER, 1, 1, ST_DATA, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0,
                       1, &next, &events);
   for (frames = 0; frames < 10; frames++) {
-    mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
+    mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
                         &next, &events);
   }
   check("no loss detection in manual DATA", next, ST_DATA);
-  mz_model_seq_symbol(2, MASTER, 1, 0, -1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
+  mz_model_seq_symbol(2, MASTER, 1, 0, -1, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1,
                       &next, &events);
   check("segment 7 once MANUAL clears in DATA", mz_model_seq_status(2) & 0xF, 7);
   frames = seq_run(2, MASTER, ST_DATA, 0, 100, &next, &events);
@@ -2429,12 +2429,12 @@ static void test_sequencer(void) {
   /* Hand-over in ECHO_TRAIN takes the master's later segment */
   mz_model_pair_reset(3);
   seq_short_segments(3);
-  mz_model_seq_symbol(3, MASTER, 0, 1, ST_ECHO_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(3, MASTER, 0, 1, ST_ECHO_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0,
                       0, 0, 0, &next, &events);
   check("guard of the forced ECHO_TRAIN", mz_model_seq_guard(3), 1);
   mz_model_seq_set(3, 0x1D4, 0);
   check("guard kept after a commit of SEQ_GUARD at the boundary", mz_model_seq_guard(3), 1);
-  mz_model_seq_symbol(3, MASTER, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(3, MASTER, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       &next, &events);
   check("new SEQ_GUARD from the next frame", mz_model_seq_guard(3), 0);
   check("segment 4 once MANUAL clears in the master's ECHO_TRAIN",
@@ -2445,9 +2445,9 @@ static void test_sequencer(void) {
 
   mz_model_pair_reset(3);
   seq_short_segments(3);
-  mz_model_seq_symbol(3, SLAVE, 0, 1, ST_FAR_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(3, SLAVE, 0, 1, ST_FAR_TRAIN, 0, 0, 0, 0, 0, 0, 0, 0,
                       0, 0, 0, &next, &events);
-  mz_model_seq_symbol(3, SLAVE, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(3, SLAVE, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       &next, &events);
   check("segment 4 once MANUAL clears in the slave's FAR_TRAIN",
         mz_model_seq_status(3) & 0xF, 4);
@@ -2485,14 +2485,14 @@ static void test_sequencer(void) {
   mz_model_pair_reset(2);
   seq_short_segments(2);
   seq_step(2, SLAVE, 0, 0, 0, &events);
-  mz_model_seq_symbol(2, SLAVE, 0, 1, ST_SILENCE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, SLAVE, 0, 1, ST_SILENCE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       &next, &events);
   for (frames = 0; frames < 3; frames++) {
-    mz_model_seq_symbol(2, SLAVE, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    mz_model_seq_symbol(2, SLAVE, 1, 1, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                         &next, &events);
   }
   check("no ONSET_WAIT in manual SILENCE", (mz_model_seq_status(2) >> 4) & 1, 0);
-  mz_model_seq_symbol(2, SLAVE, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, SLAVE, 1, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       &next, &events);
   check("ONSET_WAIT once MANUAL clears", (mz_model_seq_status(2) >> 4) & 1, 1);
   check("segment 1 once MANUAL clears in SILENCE", mz_model_seq_status(2) & 0xF, 1);
@@ -2501,17 +2501,17 @@ static void test_sequencer(void) {
 
   /* Growth monitor: zero in the first data frame, then the growth given */
   mz_model_pair_reset(2);
-  mz_model_seq_symbol(2, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       0, &next, &events);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 1, 1, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 1, 0, 0, 0, 0,
                       1, &next, &events);
   check("growth zero in the first data frame",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), 0);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 0, 1, 0, 0, 0, 0,
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 1, 0, 0, 0, 0,
                       1, &next, &events);
   check("growth of symbol 0 in the second data frame",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 8000, 0, 0, 0, 0, 0, 0, 1,
+  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 8000, 0, 0, 0, 0, 0, 1,
                       &next, &events);
   check("growth holds outside data mode",
         mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
@@ -2521,7 +2521,7 @@ static void test_sequencer(void) {
 static int seq_held(int pair, int manual, int manual_next, int forced, int res0,
                     int *events) {
   int next;
-  mz_model_seq_symbol(pair, MASTER, manual, manual_next, forced, 0, res0, 0, 0, 0, 0, 1, 0,
+  mz_model_seq_symbol(pair, MASTER, manual, manual_next, forced, 0, res0, 0, 0, 0, 1, 0,
                       0, 0, 0, 1, &next, events);
   return next;
 }
@@ -2651,7 +2651,7 @@ static void test_sequencer_stopped(void) {
 static int seq_export_step(int pair, int flags, int ack_sent, int rx_data, int tx_data,
                            int *events) {
   int next;
-  mz_model_seq_symbol(pair, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, 0, rx_data, flags & 1,
+  mz_model_seq_symbol(pair, MASTER, 0, 0, -1, 0, 0, 0, 0, 0, rx_data, flags & 1,
                       (flags >> 1) & 1, (flags >> 2) & 1, ack_sent, tx_data, &next, events);
   return next;
 }
@@ -2892,6 +2892,61 @@ static void test_sequencer_timeouts(void) {
   next = seq_step(3, SLAVE, 0, 0, 0, &events);
   check("slave short of SEQ_QUIET fails at the first running boundary", next, ST_FAIL);
   check("cause 1 at the slave's restart", (mz_model_seq_status(3) >> 8) & 7, 1);
+}
+
+/* One frame of a manual pair, returning MON_PM_GROWTH after its update */
+static int growth_step(int pair, int forced, int valid, int growth, int rx_data,
+                       int far_marker) {
+  int next;
+  int events;
+
+  mz_model_seq_symbol(pair, MASTER, 1, 1, forced, 0, 0, 0, valid, growth, rx_data, 0, 0,
+                      far_marker, 0, 0, &next, &events);
+  return mz_model_seq_monitor(pair, MZ_MODEL_MON_PM_GROWTH);
+}
+
+/* Three DATA frames of growth 4000: the first clears, then 1000 and
+   1000 + (1023000 >> 10) = 1999 */
+static int growth_leave_data(int pair, int state) {
+  int next;
+  int events;
+
+  mz_model_pair_reset(pair);
+  mz_model_seq_symbol(pair, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                      &next, &events);
+  growth_step(pair, -1, 1, 4000, 1, 0);
+  growth_step(pair, -1, 1, 4000, 1, 0);
+  return growth_step(pair, state, 1, 4000, 1, 0);
+}
+
+static void test_growth_marker(void) {
+  group("growth monitor around the far end's marker");
+  mz_model_init(4);
+
+  /* Hold in DFE_EXPORT, clear at the marker */
+  check("average built in DATA", growth_leave_data(3, ST_DFE_EXPORT), 1999);
+  check("average holds on the entry to DFE_EXPORT", growth_step(3, -1, 1, 8000, 0, 0), 1999);
+  check("average holds before the marker", growth_step(3, -1, 1, 8000, 0, 0), 1999);
+  check("DFE_EXPORT in the marker's frame", mz_model_seq_state(3), ST_DFE_EXPORT);
+  check("average cleared in the marker's frame", growth_step(3, -1, 1, 8000, 0, 1), 0);
+  check("average zero in the frame after the marker", growth_step(3, -1, 0, 0, 1, 1), 0);
+  check("growth of DATA symbol 0 taken from zero", growth_step(3, -1, 1, 3000, 1, 1),
+        (3000 << 8) >> 10);
+
+  /* Repeat in SWITCHOVER */
+  growth_leave_data(3, ST_DFE_EXPORT);
+  growth_step(3, ST_SWITCHOVER, 0, 0, 0, 0);
+  check("SWITCHOVER forced before the marker", mz_model_seq_state(3), ST_SWITCHOVER);
+  check("average holds in SWITCHOVER", growth_step(3, -1, 1, 8000, 0, 0), 1999);
+  check("average cleared in the marker's frame in SWITCHOVER",
+        growth_step(3, -1, 1, 8000, 0, 1), 0);
+  check("average zero after the marker in SWITCHOVER", growth_step(3, -1, 0, 0, 1, 1), 0);
+  check("growth of DATA symbol 0 in SWITCHOVER", growth_step(3, -1, 1, 3000, 1, 1),
+        (3000 << 8) >> 10);
+
+  /* Keep the average on a stale FAR_MARKER */
+  growth_leave_data(3, ST_SILENCE);
+  check("average holds with FAR_MARKER in SILENCE", growth_step(3, -1, 1, 8000, 0, 1), 1999);
 }
 
 /* Receiver equalizer, timing loop and decision unit */
@@ -3858,6 +3913,7 @@ int main(void) {
   test_sequencer();
   test_sequencer_stopped();
   test_sequencer_timeouts();
+  test_growth_marker();
   refused = mz_model_error_count();
   test_rx_slicers();
   test_rx_timing();

@@ -80,6 +80,7 @@ typedef struct {
   uint32_t pwr_e;
   uint32_t pwr_ed;
   uint32_t pm_growth;
+  int data_frame;
 } seq_model;
 
 static seq_config seq_configs[MAX_PAIRS];
@@ -334,12 +335,13 @@ static int seq_next(seq_model *s, const seq_config *c, int role, int energy,
 void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
                          int forced, int dg0,
                          int res0, int e, int growth_valid, int growth,
-                         int rx_first, int rx_data, int hold_far, int far_ack,
+                         int rx_data, int hold_far, int far_ack,
                          int far_marker, int ack_sent, int tx_data,
                          int *next_state, int *events) {
   seq_model *s;
   const seq_config *c;
   int energy;
+  int data_frame;
   int next;
 
   *events = 0;
@@ -369,11 +371,20 @@ void mz_model_seq_symbol(int pair, int role, int manual, int manual_next,
   s->pwr_r = leaky(s->pwr_r, square_q118(res0), c->mon_shift);
   s->pwr_e = leaky(s->pwr_e, (uint64_t)((int64_t)e * e), c->mon_shift);
   s->pwr_ed = leaky(s->pwr_ed, square_q118(res0), c->ed_shift);
-  if (rx_first) s->pm_growth = 0;
-  if (growth_valid && rx_data && !rx_first) {
+
+  /* Clear the growth average in the first frame with RX_DATA set in slot
+     44. After the far end's marker that is the marker's own frame, whose
+     symbol is not yet a receive DATA symbol. */
+  data_frame = rx_data ||
+               (far_marker && (s->state == STATE_DFE_EXPORT ||
+                               s->state == STATE_SWITCHOVER));
+  if (data_frame && !s->data_frame) {
+    s->pm_growth = 0;
+  } else if (data_frame && growth_valid) {
     s->pm_growth = leaky(s->pm_growth, (uint64_t)growth << MON_GROWTH_SHIFT,
                          c->mon_shift) & MON_GROWTH_MAX;
   }
+  s->data_frame = data_frame;
   energy = s->pwr_ed >= c->ed_level;
 
   /* Decide the state of frame n + 1 */

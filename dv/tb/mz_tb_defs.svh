@@ -411,7 +411,6 @@ import "DPI-C" function void mz_model_seq_symbol(
   input  int e,
   input  int growth_valid,
   input  int growth,
-  input  int rx_first,
   input  int rx_data,
   input  int hold_far,
   input  int far_ack,

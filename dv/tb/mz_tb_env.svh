@@ -465,7 +465,6 @@ class mz_tb_env;
     bit tx_data_sent = pr.last_kind == KIND_DATA;
     bit ack_pulse = pr.last_kind == KIND_EXPORT && pr.header_ack &&
         pr.last_export_pos == EXPORT_FRAME_SYMBOLS - 1;
-    bit rx_first;
     bit rx_data;
     int flags;
 
@@ -514,19 +513,16 @@ class mz_tb_env;
 
     // Sequencer and monitors with the results of the symbol that ends
     if (pr.rxd.enabled) begin
-      rx_data  = pr.rxd.rx_data != 0;
-      rx_first = rx_data && pr.rxd.data_index == 0;
-      flags    = pr.rxd.flags;
+      rx_data = pr.rxd.rx_data != 0;
+      flags   = pr.rxd.flags;
     end else begin
-      rx_data  = pr.rx_data_mode;
-      rx_first = pr.rx_data_mode && pr.rx_data_frame == frame;
-      flags    = 0;
+      rx_data = pr.rx_data_mode;
+      flags   = 0;
     end
     mz_model_seq_symbol(p, int'(regs.role_act), int'(pr.manual_act), int'(manual_next), forced,
                         pr.rx.last_dg0, pr.rx.last_res0, pr.rxd.e, pr.rxd.growth_before_valid,
-                        pr.rxd.growth_before, int'(rx_first), int'(rx_data), flags & 1,
-                        (flags >> 1) & 1, (flags >> 2) & 1, int'(pr.ack_sent), int'(tx_data_sent),
-                        new_state, events);
+                        pr.rxd.growth_before, int'(rx_data), flags & 1, (flags >> 1) & 1,
+                        (flags >> 2) & 1, int'(pr.ack_sent), int'(tx_data_sent), new_state, events);
     pr.seq_symbols++;
     for (int m = 0; m < MONITORS; m++) pr.mon_rec[frame][m] = mz_model_seq_monitor(p, m);
     pr.energy_rec[frame] = mz_model_seq_status(p) >> SEQ_ENERGY & 1;
