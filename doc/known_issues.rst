@@ -193,15 +193,15 @@ Use case 1, four pairs at       Not met: no data at       ``b2b_uc1`` is written
                                                           -27.7 to -35.0 dB, where the code
                                                           needs -45.3 dB (see Data mode at 4
                                                           to 6 bits).
-``make ci`` in about half an    25 minutes (1,476 s) on 8 Measured by ``.ci/run`` on a clean
+``make ci`` in about half an    25 minutes (1,522 s) on 8 Measured by ``.ci/run`` on a clean
 hour                            cores, on the present     clone with the steps side by side:
-                                design; 22 minutes (1,306 ``test`` took 1,446 s, ``mutants``
-                                s) in CI's landing run of 1,454 s, ``coverage`` 1,454 s and
-                                the previous revision and ``formal`` 581 s of it. The same
-                                51 to 57 minutes on the   checks, with a few test runs fewer,
-                                revision before it        took 51 minutes (3,077 s) on a
+                                design; 24 minutes (1,442 ``test`` took 1,424 s, ``mutants``
+                                s) in CI's landing run of 1,497 s, ``coverage`` 1,229 s and
+                                the previous revision and ``formal`` 721 s of it. The same
+                                51 to 57 minutes on       checks, with a few test runs fewer,
+                                earlier revisions         took 51 minutes (3,077 s) on a
                                                           clean clone and 57 minutes (3,430
-                                                          s) in CI two revisions earlier, so
+                                                          s) in CI on earlier revisions, so
                                                           the time depends on the machine
                                                           more than on the design, and the
                                                           aim is not met reliably. On 2 cores

@@ -175,7 +175,7 @@ resets), `datapath.rst`, `echo.rst`, `receiver.rst`, `startup.rst`,
 | Formal proofs (echo schedule, divisor bound, g hold, update hold, modular path-metric comparison, path-metric spread, receive schedule) | 7 proved, unbounded | all proved | `make formal` |
 | Mutants (32 rows, 30 drawn at random and 2 faults that had passed every test) | 26 killed, 6 proved equivalent, 0 waived | every row killed or proved, at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 98.2 % line, 99.0 % branch, 103 of 103 cover points | 90 %, 90 %, every point | `make coverage` |
-| Duration of `make ci` through `.ci/run`, 8 cores | 25 min (1,476 s); 22 min in CI's landing run of the previous revision and 51 to 57 min on the one before, so not met reliably | about half an hour | `.ci/run` |
+| Duration of `make ci` through `.ci/run`, 8 cores | 25 min (1,522 s); 24 min in CI's landing run of the previous revision and 51 to 57 min on earlier ones, so not met reliably | about half an hour | `.ci/run` |
 | Cells, area, SRAM macros (full design) | 1,180,327 cells, 21.61 mm2, 108 macros | | `make synth` |
 | Echo canceller per pair | 109,957 cells, 2.79 mm2, 27 macros | | `make synth` |
 | Worst setup slack at 96 MHz, slow corner | -0.45 ns by the synthesis estimate, -2.09 ns by its netlist timing (missed) | 0 ns or more | `make synth` |
