@@ -2117,6 +2117,17 @@ static void test_decoder(void) {
 #define SEQ_LOUD 8192
 #define SEQ_LEVEL_RESET 0x4000
 
+/* One frame of a manual pair, returning MON_PM_GROWTH after its update */
+static int growth_step(int pair, int forced, int valid, int growth, int rx_data,
+                       int far_marker) {
+  int next;
+  int events;
+
+  mz_model_seq_symbol(pair, MASTER, 1, 1, forced, 0, 0, 0, valid, growth, rx_data, 0, 0,
+                      far_marker, 0, 0, &next, &events);
+  return mz_model_seq_monitor(pair, MZ_MODEL_MON_PM_GROWTH);
+}
+
 static int seq_step(int pair, int role, int dg0, int res0, int e, int *events) {
   int next;
   mz_model_seq_symbol(pair, role, 0, 0, -1, dg0, res0, e, 0, 0, 0, 0, 0, 0,
@@ -2503,18 +2514,11 @@ static void test_sequencer(void) {
   mz_model_pair_reset(2);
   mz_model_seq_symbol(2, MASTER, 0, 1, ST_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
                       0, &next, &events);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 1, 0, 0, 0, 0,
-                      1, &next, &events);
-  check("growth zero in the first data frame",
-        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), 0);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 4000, 1, 0, 0, 0, 0,
-                      1, &next, &events);
-  check("growth of symbol 0 in the second data frame",
-        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
-  mz_model_seq_symbol(2, MASTER, 1, 1, -1, 0, 0, 0, 1, 8000, 0, 0, 0, 0, 0, 1,
-                      &next, &events);
-  check("growth holds outside data mode",
-        mz_model_seq_monitor(2, MZ_MODEL_MON_PM_GROWTH), (4000 << 8) >> 10);
+  check("growth zero in the first data frame", growth_step(2, -1, 1, 4000, 1, 0), 0);
+  check("growth of symbol 0 in the second data frame", growth_step(2, -1, 1, 4000, 1, 0),
+        (4000 << 8) >> 10);
+  check("growth holds outside data mode", growth_step(2, -1, 1, 8000, 0, 0),
+        (4000 << 8) >> 10);
 }
 
 /* One symbol of a pair in DATA or DFE_EXPORT, with the mode of the frame and the next one */
@@ -2892,17 +2896,6 @@ static void test_sequencer_timeouts(void) {
   next = seq_step(3, SLAVE, 0, 0, 0, &events);
   check("slave short of SEQ_QUIET fails at the first running boundary", next, ST_FAIL);
   check("cause 1 at the slave's restart", (mz_model_seq_status(3) >> 8) & 7, 1);
-}
-
-/* One frame of a manual pair, returning MON_PM_GROWTH after its update */
-static int growth_step(int pair, int forced, int valid, int growth, int rx_data,
-                       int far_marker) {
-  int next;
-  int events;
-
-  mz_model_seq_symbol(pair, MASTER, 1, 1, forced, 0, 0, 0, valid, growth, rx_data, 0, 0,
-                      far_marker, 0, 0, &next, &events);
-  return mz_model_seq_monitor(pair, MZ_MODEL_MON_PM_GROWTH);
 }
 
 /* Three DATA frames of growth 4000: the first clears, then 1000 and
